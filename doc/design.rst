@@ -1,0 +1,169 @@
+=====================================
+Aoudad-TM Microarchitecture
+=====================================
+
+1. Overview
+===========
+
+Aoudad-TM is divided into seven units that share one clock and one synchronous
+active-low reset. Every unit is reached from ``aud_top`` through the ports listed
+in ``rtl/aud_top.sv``, and every record that crosses a unit boundary is a packed
+struct of ``aud_pkg``. The units are listed in the table below.
+
+.. list-table:: Units
+   :header-rows: 1
+   :widths: 12 50 38
+
+   * - Unit
+     - Function
+     - State owned
+   * - aud_ing
+     - Descriptor decode, validation, TID to AC, dynamic-threshold admission,
+       lossless class headroom and backpressure
+     - Occupancy per station-TID, station enable and delete flags
+   * - aud_buf
+     - Descriptor slot banks, block links, free-block list, queue-state
+       read-modify-write pipeline, block readers, compaction writer
+     - Slot banks, link RAM, recycled-block FIFO, queue state
+   * - aud_rcp
+     - Rate reciprocal, TXOP byte budget, batch airtime
+     - Rate and reciprocal per station and radio
+   * - aud_atf
+     - Deficit round robin per radio and AC, ring maintenance, candidate
+       staging, TWT, TIM events
+     - Rings, deficits, per-station scheduling state
+   * - aud_agg
+     - Three batch lanes and the aging sweep
+     - Per-station A-MPDU limits, batch tags
+   * - aud_bat
+     - Window state, open by test-and-set, completion parsing and walk,
+       retry limit, BlockAckReq, station flush, completion egress
+     - Window state and batch record per station-TID, bitmap buffers
+   * - aud_csr
+     - APB4 slave, shadow staging and commit, counters, TIM bitmaps,
+       interrupts, time base
+     - Counters, TIM bitmaps, global registers
+
+2. Unit interfaces
+==================
+
+2.1 Handshakes
+--------------
+
+Every ``valid``/``ready`` pair transfers when both are high at a rising edge.
+A source never drops ``valid`` or changes its data before the transfer. Ports
+named ``*_valid`` without a ``ready`` are single-cycle pulses that the receiver
+must accept in the cycle they are asserted. Each unit raises ``o_init_done``
+when its table sweep has finished and keeps it high until reset. ``init_done``
+in ``aud_top`` is the AND of all of them, and no external port accepts a transfer
+while it is low.
+
+2.2 Enqueue and free blocks
+---------------------------
+
+``aud_ing`` hands one admitted descriptor per cycle to ``aud_buf`` as an
+``enq_t``. The buffer writes it at the tail of its queue and allocates a block
+when the tail block is full. ``o_free_blocks`` counts free blocks. It reflects
+every enqueue accepted four or more cycles earlier, so admission subtracts one
+block for every admitted descriptor whose enqueue handshake is younger than four
+cycles or still pending. An admitted descriptor therefore always finds a block,
+and the buffer never deasserts ``o_enq_ready`` for lack of one.
+
+2.3 Readers
+-----------
+
+The buffer has four readers, one per lane (context 0 to 2, the radio number) and
+one for the aging sweep (context 3). A context reads a queue only while it holds
+the queue's busy flag in ``aud_bat``, or after it has asked for it and before it
+learns that the open failed.
+
+1. ``rd_open`` names the queue. The buffer reads the queue state and returns
+   ``rd_info`` (retries ``R`` and unsent new frames ``N`` at that instant).
+2. The reader then streams ``R`` retry beats from the front of the queue and
+   ``N`` new beats from the send pointer, in chain order, with ``last`` on the
+   final beat. It may run ahead of the consumer. Enqueues after the snapshot are
+   not streamed.
+3. ``commit`` ends the read. It carries the retry and new slots consumed
+   (expired ones included), with new slots only when every retry was consumed,
+   and the pointer of the last new slot consumed. A commit of zero slots
+   changes nothing. Beats not consumed are discarded. Consumed slots become the
+   queue's outstanding segment and the send pointer moves past the new ones.
+
+One open is outstanding per context. The buffer applies the operations of one
+queue in the order it accepts them, and a lane sends its batch record to
+``aud_bat`` only after its commit has been accepted.
+
+The sweep may rewrite a slot it has read through ``mark`` (the whole slot word,
+with ``expired`` set). It does so only for queues whose busy flag it holds.
+
+2.4 Completion walk
+-------------------
+
+``aud_bat`` starts a walk of a queue whose busy flag it holds. In
+``WALK_COMPLETE`` mode the buffer streams the outstanding retry slots
+(``SEG_OUT_RETRY``), the unsent retries (``SEG_RETRY``), then the outstanding
+new slots (``SEG_OUT_NEW``). In ``WALK_FLUSH`` mode it streams every retry
+(``SEG_RETRY``) and every unsent new frame (``SEG_NEW``); no batch is in flight
+then. ``last`` marks the final beat. ``aud_bat`` answers each beat, in order, with
+one decision. A kept slot is written at the write cursor, which starts at the
+front of the queue and trails the read position. A released slot is not written.
+At the end the buffer sets the retry region to the kept slots, frees the blocks
+strictly between the cursor block and the send-pointer block, and joins the two
+with one link write. A queue left with no retry and no unsent frame is reset to
+empty and its blocks freed. A walk of zero slots is allowed. ``o_walk_done``
+pulses once the resulting queue state is visible to later operations.
+
+2.5 Backlog and busy
+--------------------
+
+The buffer pulses ``bl_valid`` whenever a queue's backlog (retries plus unsent
+new frames, outstanding slots excluded) changes between zero and non-zero, with
+the new state in ``bl_nonempty``. ``aud_bat`` pulses ``busy_valid`` when a
+queue's busy flag is set or cleared, at most once per cycle.
+
+2.6 Window open and batch records
+---------------------------------
+
+A context opens a queue in ``aud_bat``. The open is a test-and-set of busy. It
+fails when the queue is busy or its station is being deleted. A successful open
+returns the window start ``ssn``, the next new sequence number ``next_sn`` and the
+window size code. Every successful open is followed by exactly one batch record
+from the same context. A record with no MPDU (``retries`` and ``fresh`` zero) is
+completed locally at once: its expired slots are released by a walk and busy is
+cleared. Otherwise the record waits for the radio's completion, which must carry
+the record's tag on the record's radio.
+
+2.7 Candidates and deficits
+---------------------------
+
+``aud_atf`` presents up to one candidate per radio and AC in flops, and keeps a
+second one staged behind it. A lane takes the presented candidate with
+``cand_take`` and the AC, and the next one is presented no earlier than the next
+cycle. A presented candidate is enabled, awake, inside its TWT service period,
+has the radio in its mask, and has backlog and no batch in flight in the TID it
+names, as far as the scheduler knows. Busy may be stale by a few cycles, so the
+open can still fail. ``charge`` carries the negated airtime estimate at batch
+close, and ``corr`` carries estimate minus measured airtime at completion, both
+in ``AIR_W`` units.
+
+2.8 Arithmetic
+--------------
+
+``aud_rcp`` answers a table read of (radio, station) a fixed number of cycles
+later with the rate code and its reciprocal. Operations are accepted per lane
+and answered in order. ``OP_BUDGET`` returns
+``floor(max(time - overhead, 0) * rate / 512)`` bytes, saturated at
+``2^24 - 1``. ``OP_AIRTIME`` returns ``overhead * 256 + 8 * 2^14 * bytes * recip``
+in ``AIR_W`` units (1/4096 us), rounded to nearest and saturated.
+
+2.9 Configuration, delete and counters
+--------------------------------------
+
+Per-AC parameters are driven from ``aud_csr`` flops and change only at a commit.
+A station entry commit is broadcast once on ``sta_wr``, and each unit stores the
+fields it owns. A lane captures what it needs at batch open. A delete pulses
+``del_valid``. ``aud_ing`` then refuses new descriptors for the station and pulses
+``del_drained`` once none is left in its pipeline. ``aud_bat`` makes opens of the
+station fail, waits for ``del_drained``, flushes each TID after its batch in
+flight completes, resets its window state, and pulses ``del_done``. Counter events
+go to ``aud_csr`` through ``valid``/``ready`` ports.

@@ -1,0 +1,1026 @@
+=========================================
+Aoudad-TM Transmit Traffic Manager
+=========================================
+
+Interface specification
+
+1. Function
+===========
+
+Aoudad-TM holds the transmit descriptors of a three-radio Wi-Fi 7 access point
+and decides which frames leave on which radio, in which order and in which
+A-MPDU. The host writes one 128-bit descriptor per MSDU. Each descriptor joins
+the queue of its station and TID (1,024 stations by 8 TIDs, 8,192 queues) in a
+shared buffer of 65,536 descriptor slots. When a radio has won channel access it
+requests a batch for one access category (AC) with the TXOP time it has left.
+The block picks a station by weighted deficit round robin on airtime, builds the
+A-MPDU from one of its queues and streams one 64-bit MPDU descriptor per MPDU.
+The radio later returns the BlockAck result. Acknowledged descriptors go back to
+the host, and failures are put back at the head of their queue in sequence order
+for the next batch. The block never touches frame bytes.
+
+All sizes that a deployment chooses are run-time settings: the number of
+enabled stations, the BlockAck window per station-TID, the per-station A-MPDU
+limits and airtime weight, the per-AC TXOP limit, quantum, lifetime, retry
+limit and admission factor, and the PHY rate of every station on every radio.
+
+The block has one clock (``i_clk``, 480 MHz target) and one synchronous
+active-low reset (``i_rst_n``).
+
+2. Ports
+========
+
+2.1 Port list
+-------------
+
+The ports of ``aud_top`` are listed below. ``[R]`` marks a port that exists
+once per radio as a packed array indexed by radio (0 to 2). Stream ports follow
+AXI4-Stream rules: a beat transfers on a rising edge where ``valid`` and
+``ready`` are both high, and a source holds ``valid`` and its data until the
+transfer.
+
+.. list-table:: Ports of aud_top
+   :header-rows: 1
+   :widths: 22 6 8 64
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``i_clk``
+     - in
+     - 1
+     - Clock
+   * - ``i_rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``i_ing_tvalid``, ``o_ing_tready``
+     - in, out
+     - 1, 1
+     - Descriptor ingress handshake
+   * - ``i_ing_tdata``
+     - in
+     - 128
+     - Host descriptor (section 3.1)
+   * - ``i_ing_tlast``
+     - in
+     - 1
+     - Ignored, every beat is one descriptor
+   * - ``o_egr_tvalid``, ``i_egr_tready``
+     - out, in
+     - 1, 1
+     - Completion egress handshake
+   * - ``o_egr_tdata``
+     - out
+     - 128
+     - Completion record (section 3.2)
+   * - ``o_egr_tlast``
+     - out
+     - 1
+     - High on every beat
+   * - ``i_rate_valid``, ``o_rate_ready``
+     - in, out
+     - 1, 1
+     - Rate update handshake
+   * - ``i_rate_data``
+     - in
+     - 28
+     - Rate update (section 3.7)
+   * - ``i_psel`` ... ``o_pslverr``
+     - 
+     - 
+     - APB4 slave, 12-bit address, 32-bit data (section 10)
+   * - ``i_req_valid`` [R], ``o_req_ready`` [R]
+     - in, out
+     - 3, 3
+     - Batch request handshake
+   * - ``i_req_data`` [R]
+     - in
+     - 3 x 20
+     - Batch request (section 3.6)
+   * - ``o_mpdu_tvalid`` [R], ``i_mpdu_tready`` [R]
+     - out, in
+     - 3, 3
+     - MPDU stream handshake
+   * - ``o_mpdu_tdata`` [R]
+     - out
+     - 3 x 64
+     - Batch header or MPDU descriptor (sections 3.3, 3.4)
+   * - ``o_mpdu_tlast`` [R]
+     - out
+     - 3
+     - Last beat of a batch
+   * - ``i_ba_tvalid`` [R], ``o_ba_tready`` [R]
+     - in, out
+     - 3, 3
+     - Completion input handshake
+   * - ``i_ba_tdata`` [R]
+     - in
+     - 3 x 64
+     - Completion header or bitmap beat (section 3.5)
+   * - ``i_ba_tlast`` [R]
+     - in
+     - 3
+     - Last beat of a completion
+   * - ``o_bar_valid`` [R], ``i_bar_ready`` [R]
+     - out, in
+     - 3, 3
+     - BlockAckReq request handshake
+   * - ``o_bar_data`` [R]
+     - out
+     - 3 x 25
+     - BlockAckReq request (section 3.8)
+   * - ``o_irq``
+     - out
+     - 1
+     - Interrupt, level, active high
+
+The APB4 port consists of ``i_psel``, ``i_penable``, ``i_pwrite``,
+``i_paddr[11:0]``, ``i_pwdata[31:0]``, ``i_pstrb[3:0]``, ``i_pprot[2:0]``,
+``o_pready``, ``o_prdata[31:0]`` and ``o_pslverr``.
+
+3. Record formats
+=================
+
+Bit 0 is the least significant bit of the data bus. Reserved fields are written
+as zero by the block and ignored on input.
+
+3.1 Host descriptor
+-------------------
+
+The host descriptor is one ingress beat, laid out as follows.
+
+.. list-table:: Host descriptor
+   :header-rows: 1
+   :widths: 14 16 70
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 35:0
+     - ``addr``
+     - Buffer address of the MPDU in host memory, returned unchanged
+   * - 49:36
+     - ``len``
+     - MPDU length in bytes, 1 to 11,454
+   * - 59:50
+     - ``sta``
+     - Station, below ``NUM_STA``
+   * - 62:60
+     - ``tid``
+     - TID, 0 to 7
+   * - 63
+     - reserved
+     -
+   * - 65:64
+     - ``class``
+     - 0 data, 1 management, 2 EAPOL, 3 invalid
+   * - 95:66
+     - reserved
+     -
+   * - 127:96
+     - ``cookie``
+     - Host value, returned unchanged
+
+3.2 Completion record
+---------------------
+
+Every descriptor that the block accepted comes back exactly once as one
+completion record on the egress port, laid out as follows.
+
+.. list-table:: Completion record
+   :header-rows: 1
+   :widths: 14 16 70
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 35:0
+     - ``addr``
+     - From the descriptor
+   * - 49:36
+     - ``len``
+     - From the descriptor
+   * - 59:50
+     - ``sta``
+     - From the descriptor
+   * - 62:60
+     - ``tid``
+     - From the descriptor
+   * - 63
+     - reserved
+     -
+   * - 67:64
+     - ``status``
+     - Status code (table below)
+   * - 79:68
+     - ``sn``
+     - Sequence number, valid when ``sn_valid`` is set
+   * - 80
+     - ``sn_valid``
+     - The frame was given a sequence number (it was sent at least once)
+   * - 84:81
+     - ``retry``
+     - Number of failed transmissions of the frame
+   * - 95:85
+     - reserved
+     -
+   * - 127:96
+     - ``cookie``
+     - From the descriptor
+
+The status codes are listed below.
+
+.. list-table:: Status codes
+   :header-rows: 1
+   :widths: 10 22 68
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0
+     - ``OK``
+     - Acknowledged by the client
+   * - 1
+     - ``DROPPED``
+     - Refused by admission (section 4.3)
+   * - 2
+     - ``INVALID``
+     - Refused by validation (section 4.1)
+   * - 3
+     - ``EXPIRED``
+     - Lifetime exceeded before the frame was acknowledged
+   * - 4
+     - ``RETRY_LIMIT``
+     - Sent ``RETRY_LIMIT`` times without acknowledgement
+   * - 5
+     - ``FLUSHED``
+     - Released by a station delete
+
+3.3 Batch header
+----------------
+
+Every batch starts with one header beat on the MPDU stream, laid out as follows.
+
+.. list-table:: Batch header beat
+   :header-rows: 1
+   :widths: 14 16 70
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 9:0
+     - ``sta``
+     - Station of the batch, zero for ``NO_STATION`` and ``DISABLED``
+   * - 12:10
+     - ``tid``
+     - TID of the batch
+   * - 14:13
+     - ``ac``
+     - AC of the request
+   * - 17:15
+     - ``reason``
+     - 0 for a batch with MPDUs, otherwise the empty-batch reason
+   * - 29:18
+     - ``ssn``
+     - Sequence number of the first MPDU (window start of an empty batch)
+   * - 41:30
+     - reserved
+     -
+   * - 49:42
+     - ``tag``
+     - Batch tag, echoed by the completion
+   * - 63:50
+     - reserved
+     -
+
+The empty-batch reasons are listed below.
+
+.. list-table:: Empty-batch reasons
+   :header-rows: 1
+   :widths: 10 22 68
+
+   * - Code
+     - Name
+     - Cause
+   * - 1
+     - ``NO_STATION``
+     - No eligible station for the radio and AC
+   * - 2
+     - ``TXOP_SHORT``
+     - The head frame of the chosen queue alone exceeds the TXOP budget or the
+       station's byte limit
+   * - 3
+     - ``EXPIRED``
+     - The last queue tried held only expired frames at its head
+   * - 4
+     - ``WINDOW``
+     - The head frame of the chosen queue lies outside the BlockAck window
+   * - 5
+     - ``DISABLED``
+     - ``CTRL.ENABLE`` is clear
+
+An empty batch is the header beat alone, with ``tlast`` set.
+
+3.4 MPDU descriptor
+-------------------
+
+Each MPDU of a batch is one beat after the header, laid out as follows.
+``tlast`` is set on the last MPDU of the batch.
+
+.. list-table:: MPDU descriptor beat
+   :header-rows: 1
+   :widths: 14 16 70
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 35:0
+     - ``addr``
+     - From the host descriptor
+   * - 49:36
+     - ``len``
+     - From the host descriptor
+   * - 61:50
+     - ``sn``
+     - Sequence number
+   * - 62
+     - ``retry``
+     - The frame was sent before
+   * - 63
+     - ``mgmt``
+     - Management or EAPOL class
+
+3.5 Completion input
+--------------------
+
+A completion is one header beat followed by 0 to 16 bitmap beats, with
+``tlast`` on its last beat. The header is laid out as follows.
+
+.. list-table:: Completion header beat
+   :header-rows: 1
+   :widths: 14 16 70
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 9:0
+     - ``sta``
+     - Station of the batch
+   * - 12:10
+     - ``tid``
+     - TID of the batch
+   * - 24:13
+     - ``ssn``
+     - Start sequence number of the bitmap
+   * - 29:25
+     - ``beats``
+     - Number of bitmap beats, 0 to 16
+   * - 37:30
+     - ``tag``
+     - Tag of the batch header
+   * - 63:38
+     - ``airtime``
+     - Measured airtime of the batch in 1/16 us
+
+Bit ``i`` of bitmap beat ``k`` reports the frame with sequence number
+``(ssn + 64k + i) mod 4096``, set when it was acknowledged.
+
+3.6 Batch request
+-----------------
+
+A batch request carries the TXOP time left in ``i_req_data[17:0]`` (1/16 us)
+and the AC in ``i_req_data[19:18]``. The AC numbers are 0 background, 1 best
+effort, 2 video and 3 voice.
+
+3.7 Rate update
+---------------
+
+A rate update carries the rate code in ``i_rate_data[15:0]``, the station in
+``[25:16]`` and the radio in ``[27:26]``. The rate is code x 0.25 Mb/s. Codes 4
+(1 Mb/s) to 65,535 (about 16 Gb/s) are valid. An update with a smaller code or
+radio 3 is accepted, changes nothing and sets ``IRQ_STATUS.RATE_ERR``. After reset
+every station has code 24 (6 Mb/s) on every radio.
+
+3.8 BlockAckReq request
+-----------------------
+
+A BlockAckReq request carries the new window start in ``o_bar_data[11:0]``, the
+TID in ``[14:12]`` and the station in ``[24:15]``. The radio sends a BlockAckReq
+frame with that start sequence number to the client, when the client is awake.
+
+4. Admission
+============
+
+4.1 Validation
+--------------
+
+A descriptor is ``INVALID`` when its station is not below ``NUM_STA``, its station
+entry is not enabled or is being deleted, its class is 3, or its length is 0 or
+above 11,454. An invalid descriptor is returned at once with status ``INVALID``
+and sets ``IRQ_STATUS.INVALID``.
+
+4.2 TID to AC
+-------------
+
+TIDs map to ACs as in IEEE 802.1D: TIDs 1 and 2 to background, 0 and 3 to best
+effort, 4 and 5 to video, 6 and 7 to voice.
+
+4.3 Dynamic threshold
+---------------------
+
+Admission counts free blocks of four slots. Let ``F`` be the number of free
+blocks, ``H`` the ``HEADROOM`` register, ``Q`` the occupancy of the descriptor's
+station-TID (queued, outstanding and retry descriptors not yet returned), and
+``a`` the AC's signed ``ALPHA`` exponent.
+
+* A data descriptor is admitted when ``F > H`` and
+  ``Q < 4 x (F - H) x 2^a`` (rounded down), and is otherwise returned with status
+  ``DROPPED`` (tail drop) and counted in the station's dropped counter.
+* A management or EAPOL descriptor forms the lossless class. It is admitted when
+  ``F > 0``, whatever ``Q`` and ``H``. When ``F`` is 0 the ingress holds
+  ``o_ing_tready`` low until a block is free. It is never dropped.
+
+Admission handles one descriptor per cycle. ``F`` is reduced by one for every
+admitted descriptor that has not yet been written into the buffer, so an
+admitted descriptor always finds a slot. ``F`` can therefore lag the value read
+in ``FREE_BLOCKS`` by up to 8 admitted descriptors, and a testbench that predicts
+drops near the threshold must allow that range. An admitted descriptor is
+counted in the station's enqueued counter.
+
+5. Queues and batches
+=====================
+
+5.1 Queue order
+---------------
+
+Each station-TID queue sends its frames in admission order. A frame is given
+the queue's next sequence number (``next_sn``, then incremented modulo 4,096)
+the first time it is sent, and keeps it. Failed frames return to the head of
+their queue in sequence order and are sent again before any newer frame. Each
+station-TID has at most one batch in flight over all radios.
+
+5.2 Batch building
+------------------
+
+Every batch request is answered by exactly one batch on the same radio. A
+radio holds one request at a time, because ``o_req_ready`` stays low from the
+request to the last beat of its batch. For a request on radio ``r`` with AC
+``a`` and TXOP time left ``X``, the block takes the scheduler's candidate station
+for ``(r, a)`` (section 7) and one of its two TIDs of AC ``a``, and builds the
+batch from that queue as follows.
+
+1. ``T1 = min(X, TXOP_LIMIT[a])`` and ``T2 = min(T1, max(D, 0))``, where ``D`` is
+   the station's deficit on ``(r, a)`` in 1/16 us. With the radio's
+   ``OVERHEADr`` register ``O`` and the station's rate code ``c`` on radio
+   ``r``, the byte budgets are ``B1 = floor(max(T1 - O, 0) x c / 512)`` and
+   ``B2 = floor(max(T2 - O, 0) x c / 512)``.
+2. Frames are taken in queue order: retries first, then frames never sent.
+3. Each MPDU costs its length plus a 4-byte delimiter, rounded up to a multiple
+   of 4 bytes. Let ``S_k`` be the sum of the costs of the first ``k`` MPDUs.
+4. The batch stops before the first frame ``k`` that breaks one of these
+   limits: window room (``(sn - ssn) mod 4096`` not below the window size, where
+   ``ssn`` is the window start of section 6.3), ``S_k > MAX_BYTES`` of the
+   station, ``k > MAX_MPDUS`` of the station, ``S_1 > B1`` for the first MPDU,
+   ``S_k > B2`` for every later MPDU. It also stops at the last frame of the
+   queue and before an expired frame (section 5.3) met after the first MPDU.
+5. If the first frame breaks the byte limit or ``B1``, the batch is empty with
+   reason ``TXOP_SHORT``. If it lies outside the window, the batch is empty with
+   reason ``WINDOW``.
+
+Frames enqueued while a batch is being built may or may not join it. The
+first MPDU beat appears within 40 cycles of the request handshake when the
+radio does not backpressure, and later beats follow at 0.8 MPDU per cycle or
+faster (these are performance targets, section 13).
+
+5.3 Lifetime
+------------
+
+A data frame is expired when the AC's ``LIFETIME`` is not zero and the frame
+has waited more than ``LIFETIME`` time units of 1,024 us since admission.
+Management and EAPOL frames never expire. A lane skips expired frames only among
+the first four frames of the queue, and such frames are released with status
+``EXPIRED`` and are not counted in the batch. If the first four frames (or all
+frames, when fewer) are expired, they are released and the lane tries its next
+candidate within the same request. An expired frame after the first MPDU closes
+the batch.
+
+A background aging sweep visits every station-TID in turn. At a queue without a
+batch in flight it releases the expired frames at the head, up to 64 per visit,
+and marks every later data frame that is overdue, so that a frame behind a
+management frame is released as expired once it reaches the head, however long
+it waited. A full pass takes far less than 32 seconds, half the wrap of the
+16-bit admission time stamp.
+
+A released frame that already had a sequence number leaves a gap in the
+client's reorder window. The block then queues one BlockAckReq (section 6.4).
+
+5.4 Batch tag
+-------------
+
+Each radio has an 8-bit batch tag count, zero after reset. The header of a
+batch with MPDUs carries the count, which is then incremented modulo 256. An
+empty batch carries the count unchanged.
+
+6. Completion
+=============
+
+6.1 Matching
+------------
+
+The radio must return exactly one completion for every batch with MPDUs, on
+the same radio, in any order relative to other batches. It returns none for an
+empty batch. A completion matches when its station and TID have a batch in
+flight on that radio with the same tag. A completion that does not match, or
+whose number of beats disagrees with ``beats``, is drained, sets
+``IRQ_STATUS.PROTO_ERRr`` and changes nothing else.
+
+A matching completion whose ``ssn`` lies after the last sequence number of the
+batch plus one (``(ssn - last - 1) mod 4096`` in 1 to 2,047) also sets
+``PROTO_ERRr``, and is then processed as a completion with no bitmap beats.
+
+6.2 Frame results
+-----------------
+
+Each frame of the batch takes one result. With no bitmap beats no frame is
+acknowledged and ``ssn`` is ignored. Otherwise a frame with sequence number
+``s`` is acknowledged when ``(s - ssn) mod 4096`` is below ``64 x beats`` and its
+bit is set, or when ``(ssn - s) mod 4096`` lies in 1 to 2,047 (before the
+bitmap). Every other frame failed.
+
+* An acknowledged frame is returned with status ``OK``.
+* A failed frame has its retry count incremented. When the count reaches the
+  AC's ``RETRY_LIMIT`` the frame is returned with status ``RETRY_LIMIT``,
+  otherwise it is put back at the head of its queue, ahead of every frame not
+  yet sent and in sequence order.
+* Expired frames skipped by the batch (section 5.3) are returned with status
+  ``EXPIRED``.
+
+6.3 Window start
+----------------
+
+The window start ``ssn`` of a station-TID is the sequence number of its oldest
+frame that was sent and is still held, which is its first retry. With no retry
+it equals ``next_sn``. Both are zero after reset and after a delete.
+
+6.4 BlockAckReq
+---------------
+
+When a completion or a lifetime release returns a frame that had a sequence
+number without acknowledgement (status ``RETRY_LIMIT`` or ``EXPIRED``), one
+BlockAckReq request with the new window start is issued after that
+completion or release, on the radio of the queue's last batch.
+
+6.5 Airtime
+-----------
+
+When a completion has been processed, its measured airtime is added to the
+station's airtime counter for the AC, and the station's deficit on the batch's
+radio and AC is corrected by the difference between the estimate charged at
+batch close and the measured airtime. A rate update between the estimate and
+the completion does not change the correction.
+
+7. Scheduling
+=============
+
+7.1 Rings
+---------
+
+Each radio and AC has a ring of active stations. A station is on ring
+``(r, a)`` while it has a backlogged queue of AC ``a`` (a retry or a frame not yet
+sent) and radio ``r`` is in its ``RADIOS`` mask. A station is eligible on the ring
+when it is enabled, awake, inside its TWT service period (section 8.3), has a
+backlogged TID of AC ``a`` without a batch in flight, and a positive deficit.
+
+7.2 Deficits
+------------
+
+Each station has a deficit per radio and AC, in 1/16 us with 8 fraction bits.
+The ring's scheduler visits stations in ring order and serves eligible stations
+with a positive deficit, possibly several batches in a row. When a visit finds
+no eligible station with positive deficit, the ring starts a new round, and
+each station is credited ``WEIGHT x QUANTUM[a]`` once per round at its next visit.
+Each batch is charged its estimated airtime at close and corrected at
+completion (section 6.5). A station that leaves the ring loses its deficit.
+Deficits stay within ``WEIGHT x QUANTUM`` plus ``TXOP_LIMIT`` in both directions.
+
+7.3 Fairness rule
+-----------------
+
+Each backlogged station gets its weighted share of airtime within plus or minus
+3% over 4,000 batches when, for every station, ``WEIGHT x QUANTUM[a]`` is at least
+the airtime of its largest MPDU and at most ``TXOP_LIMIT[a]``. Configurations
+outside this rule are served, but without the guarantee.
+
+7.4 Candidate order
+-------------------
+
+Which eligible station a radio gets is the scheduler's choice, and a testbench
+must not predict it beyond the rules above. A station staged for one radio is
+not offered to another radio of the same AC unless that radio has no other
+eligible station, and two radios never have the same station-TID in flight.
+
+8. Stations
+===========
+
+8.1 Station entries
+-------------------
+
+A station entry holds enable, the radio mask, sleep, the airtime weight, the
+A-MPDU byte and MPDU limits, the BlockAck window per TID and the TWT service
+period. It is written through the staging registers and committed one station
+at a time (section 10.4). A batch uses the values in force when it was opened.
+A commit is used by every batch whose request handshake comes 16 cycles or more
+after the commit's APB access.
+
+8.2 Sleep
+---------
+
+A sleeping station is not scheduled. Its completions are processed as usual,
+failures are put back at its queue heads, and its data frames still expire.
+
+8.3 TWT
+-------
+
+When ``TWT_DURATION`` is not zero, the station is schedulable only while
+``(NOW_US - TWT_START) mod 2^32`` is below ``TWT_DURATION``. Once a period has
+ended the block advances ``TWT_START`` by ``TWT_INTERVAL``, for as many intervals
+as have passed, whether or not the station is backlogged.
+
+8.4 Radio mask
+--------------
+
+A station is scheduled only on the radios of its mask. A commit that adds a
+radio makes the station's backlogged ACs eligible there, and a commit that
+removes one stops it there at its next visit.
+
+8.5 Rate
+--------
+
+A rate update is used by every batch whose request handshake comes 64 cycles
+or more after the update's handshake.
+
+8.6 Delete
+----------
+
+Writing ``STA_CMD`` with ``DELETE`` starts a delete of the station and sets
+``STATUS.DEL_BUSY``. From then on its descriptors are ``INVALID`` and it is not
+scheduled. A batch in flight completes normally. Then every descriptor of the
+station still held is returned with status ``FLUSHED``, its queues, windows and
+occupancy are reset, ``DEL_BUSY`` clears and ``IRQ_STATUS.DEL_DONE`` is set. The
+station stays disabled until a commit enables it again, which is refused while
+the delete runs. A descriptor whose ingress handshake comes 4 cycles or more
+after the delete's APB access is ``INVALID``. One accepted earlier is handled by
+the normal rules and, if admitted, flushed.
+
+9. Arithmetic
+=============
+
+9.1 Reciprocal
+--------------
+
+The block keeps the reciprocal of every rate code to at least 22 bits:
+``|y - 1/c| <= 2^-22 / c`` for every code ``c`` from 1 to 65,535.
+
+9.2 Airtime estimate
+--------------------
+
+The estimate of a batch of ``S`` bytes (section 5.2) at rate code ``c`` on radio
+``r`` is ``O + 512 x S / c`` in 1/16 us, with ``O`` the radio's ``OVERHEADr``. The
+block computes it with 8 fraction bits, within 0.05% of the exact value.
+
+10. Registers
+=============
+
+10.1 Access rules
+-----------------
+
+The APB4 port answers every access with ``o_pready`` high in its access phase
+(no wait states). Registers are 32 bits wide at word-aligned addresses. An
+access returns ``o_pslverr`` and has no effect when it addresses no register,
+is not word-aligned, writes a read-only register, writes with ``i_pstrb`` other
+than ``4'b1111``, writes a command that is refused, or reads a counter or TIM
+word or writes a command register before ``STATUS.INIT_DONE`` is set.
+``i_pprot`` is ignored. Command registers read as zero.
+
+10.2 Register map
+-----------------
+
+The registers are listed below.
+
+.. list-table:: Register map
+   :header-rows: 1
+   :widths: 10 18 8 14 50
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x41554454
+     - Block identifier
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - 0x00010000
+     - Major version in 31:16, minor in 15:0
+   * - 0x008
+     - ``CTRL``
+     - RW
+     - 0
+     - 0 ``ENABLE``: batches are built. When clear every request gets an empty
+       batch with reason ``DISABLED``
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - 0
+     - 0 ``INIT_DONE``, 1 ``DEL_BUSY``
+   * - 0x010
+     - ``NUM_STA``
+     - RW
+     - 1024
+     - 10:0 number of enabled stations, 1 to 1,024
+   * - 0x014
+     - ``TICK_DIV``
+     - RW
+     - 480
+     - 9:0 clock cycles per microsecond, 1 to 1,023
+   * - 0x018
+     - ``HEADROOM``
+     - RW
+     - 64
+     - 13:0 blocks reserved for the lossless class
+   * - 0x01C
+     - ``OVERHEAD0``
+     - RW
+     - 640
+     - 15:0 PPDU overhead of radio 0 in 1/16 us
+   * - 0x020
+     - ``OVERHEAD1``
+     - RW
+     - 640
+     - Same for radio 1
+   * - 0x024
+     - ``OVERHEAD2``
+     - RW
+     - 640
+     - Same for radio 2
+   * - 0x028
+     - ``NOW_US``
+     - RO
+     - 0
+     - Microsecond time base
+   * - 0x02C
+     - ``FREE_BLOCKS``
+     - RO
+     - 16384
+     - 14:0 free blocks of four descriptor slots
+   * - 0x030
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - 0 ``INIT_DONE``, 1 ``DEL_DONE``, 2 ``INVALID``, 3 ``RATE_ERR``, 6:4
+       ``PROTO_ERR`` of radios 0 to 2
+   * - 0x034
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - Same bits. ``o_irq`` is high while any enabled status bit is set
+   * - 0x040
+     - ``AC_TXOP``
+     - RW
+     - 0
+     - 17:0 staged TXOP limit in 1/16 us, 1 or more
+   * - 0x044
+     - ``AC_QUANTUM``
+     - RW
+     - 0
+     - 15:0 staged quantum in 1/16 us, 1 or more
+   * - 0x048
+     - ``AC_LIFETIME``
+     - RW
+     - 0
+     - 14:0 staged lifetime in time units of 1,024 us, 0 for none
+   * - 0x04C
+     - ``AC_RETRY``
+     - RW
+     - 0
+     - 3:0 staged retry limit, 1 to 15
+   * - 0x050
+     - ``AC_ALPHA``
+     - RW
+     - 0
+     - 3:0 staged admission exponent, two's complement -8 to 7
+   * - 0x054
+     - ``AC_CMD``
+     - WO
+     -
+     - 1:0 AC, 8 ``COMMIT``, 9 ``LOAD``
+   * - 0x060
+     - ``STA_CFG``
+     - RW
+     - 0
+     - 0 ``ENABLE``, 3:1 ``RADIOS``, 4 ``SLEEP``, 11:8 ``WEIGHT`` (1 to 15)
+   * - 0x064
+     - ``STA_BYTES``
+     - RW
+     - 0
+     - 23:0 A-MPDU byte limit
+   * - 0x068
+     - ``STA_MPDUS``
+     - RW
+     - 0
+     - 10:0 A-MPDU MPDU limit, 1 to 1,024
+   * - 0x06C
+     - ``STA_WIN``
+     - RW
+     - 0
+     - Window code of TID ``t`` in bits ``2t+1:2t``: 0 for 64, 1 for 256, 2 for 1,024
+   * - 0x070
+     - ``STA_TWT_START``
+     - RW
+     - 0
+     - Service period start in microseconds
+   * - 0x074
+     - ``STA_TWT_DUR``
+     - RW
+     - 0
+     - Service period length in microseconds, 0 for none
+   * - 0x078
+     - ``STA_TWT_INT``
+     - RW
+     - 0
+     - Service period interval in microseconds
+   * - 0x07C
+     - ``STA_CMD``
+     - WO
+     -
+     - 9:0 station, 17:16 operation: 1 ``COMMIT``, 2 ``DELETE``
+   * - 0x080
+     - ``CNT_CMD``
+     - WO
+     -
+     - 9:0 station, 11:10 AC, 17:16 operation: 1 ``SNAPSHOT``, 2 ``CLEAR``
+   * - 0x084
+     - ``CNT_ENQ_LO``
+     - RO
+     - 0
+     - Snapshot of the enqueued counter, bits 31:0
+   * - 0x088
+     - ``CNT_ENQ_HI``
+     - RO
+     - 0
+     - Bits 47:32 in 15:0
+   * - 0x08C
+     - ``CNT_DROP_LO``
+     - RO
+     - 0
+     - Snapshot of the dropped counter, bits 31:0
+   * - 0x090
+     - ``CNT_DROP_HI``
+     - RO
+     - 0
+     - Bits 47:32 in 15:0
+   * - 0x094
+     - ``CNT_AIR_LO``
+     - RO
+     - 0
+     - Snapshot of the airtime counter in 1/16 us, bits 31:0
+   * - 0x098
+     - ``CNT_AIR_HI``
+     - RO
+     - 0
+     - Bits 47:32 in 15:0
+   * - 0x400
+     - ``TIM``
+     - RO
+     - 0
+     - TIM bitmaps, 32 words per radio at ``0x400 + 0x80 x r + 4 x w``. Bit ``b``
+       of word ``w`` is station ``32w + b``
+
+10.3 AC parameters
+------------------
+
+The AC parameters are staged in ``AC_TXOP`` to ``AC_ALPHA`` and copied to the AC
+named in ``AC_CMD`` by a write with ``COMMIT`` set. A write with ``LOAD`` set
+copies the AC's values in force into the staging registers. A commit with a
+TXOP limit, quantum or retry limit of zero is refused. After reset every AC has
+a TXOP limit of 64,000 (4 ms), a quantum of 4,000 (250 us), no lifetime, a retry
+limit of 7 and an exponent of 0.
+
+10.4 Station commands
+---------------------
+
+A ``STA_CMD`` write with ``COMMIT`` copies the staging registers into the entry
+of the named station. It is refused when the station is not below ``NUM_STA``,
+the weight is 0, the MPDU limit is 0 or above 1,024, a window code is 3, the TWT
+interval is below a nonzero TWT duration, or the entry enables a station whose
+delete is running. A write with ``DELETE`` starts a delete (section 8.6). It is
+refused while another delete runs. Station entries are write-only. After reset
+every station entry is disabled, with an empty radio mask.
+
+10.5 Counters
+-------------
+
+Each station and AC has three 48-bit counters: descriptors admitted, descriptors
+dropped by admission, and measured airtime in 1/16 us. ``CNT_CMD`` with
+``SNAPSHOT`` copies the three counters of a station and AC into the ``CNT_*``
+registers, and ``CLEAR`` sets them to zero. An event reaches its counter within
+32 cycles. A snapshot or clear in the same cycle as an increment of that counter
+does not include it, and the increment is kept. Counters wrap modulo 2^48 and
+are not reset by a delete.
+
+10.6 TIM
+--------
+
+The TIM bit of station ``s`` for radio ``r`` is set while ``s`` has ``r`` in its
+mask, is asleep and has a backlogged queue. It follows changes within 64 cycles,
+and its value is the result of the last change.
+
+10.7 Time base
+--------------
+
+``NOW_US`` increments every ``TICK_DIV`` clock cycles. The time unit of lifetimes
+and admission time stamps is ``NOW_US`` divided by 1,024.
+
+11. Requests that meet
+======================
+
+The outcome of requests that meet on one queue, station or resource is listed
+below.
+
+.. list-table:: Concurrent requests
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Requests
+     - Outcome
+   * - Enqueue and a batch, completion or aging release on one queue
+     - All take effect. New frames always follow the frames admitted before
+       them, and retries always precede them. Whether a frame admitted during a
+       batch build joins that batch is free.
+   * - Two radios requesting the same station-TID
+     - At most one gets it. The other is served from another candidate.
+   * - Delete and a batch in flight
+     - The batch completes normally (acknowledged frames ``OK``), then its
+       remaining frames are ``FLUSHED``.
+   * - Delete and descriptors in admission
+     - As in section 8.6. Each descriptor is returned exactly once.
+   * - Station or AC commit and a batch open
+     - The batch uses either the old or the new values, all of one or all of
+       the other, and the new ones from 16 cycles after the commit.
+   * - Rate update and a batch open
+     - As in section 8.5. The correction at completion uses the estimate of the
+       batch.
+   * - Counter snapshot or clear and an increment
+     - As in section 10.5.
+   * - TIM set and clear
+     - Applied in the order in which they occurred.
+   * - Completions on several radios at once
+     - Each is processed, in any order.
+   * - APB access during the reset sweep
+     - Plain registers work. Counter, TIM and command accesses are refused.
+
+12. Reset
+=========
+
+``i_rst_n`` resets the whole block, which is one clock domain. Every batch in
+flight, every queued descriptor and every count is discarded, and the batch
+tags restart at zero. The host, the radios and rate control must abandon every
+open transfer. A radio returns no completion for a batch issued before the
+reset, and the host must treat every descriptor it had written as lost.
+
+While ``i_rst_n`` is low every ``valid`` output is low and every ``ready`` output
+is low. After reset the block clears its tables in a sweep of at most 12,288
+cycles. Until the sweep ends, ``o_ing_tready``, ``o_req_ready``, ``o_ba_tready`` and
+``o_rate_ready`` stay low. The APB port works from the first cycle after reset,
+as section 10.1 describes. ``STATUS.INIT_DONE`` and ``IRQ_STATUS.INIT_DONE`` are
+set when the sweep ends.
+
+13. Performance
+===============
+
+The block is designed for the targets below at a 480 MHz clock.
+
+.. list-table:: Performance targets
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Quantity
+     - Target
+   * - Enqueue and MPDU dequeue, concurrently, 1,024 stations, buffer 90% full
+     - 120 M/s each (one in four cycles)
+   * - First MPDU after the batch request
+     - 40 cycles or fewer
+   * - MPDU rate within a batch of 1 to 1,024 MPDUs
+     - 0.8 per cycle or more
+   * - Airtime share, 64 backlogged stations, weights 1 to 4, 4,000 batches
+     - Within plus or minus 3% of the weighted share
+   * - Reciprocal relative error, every code
+     - 2^-22 or less
+   * - Batch airtime error
+     - 0.05% or less
