@@ -152,7 +152,7 @@ in ``AIR_W`` units.
 ``aud_rcp`` answers a table read of (radio, station) a fixed number of cycles
 later with the rate code and its reciprocal. Operations are accepted per lane
 and answered in order. ``OP_BUDGET`` returns
-``floor(max(time - overhead, 0) * rate / 512)`` bytes, saturated at
+``floor(max(span - overhead, 0) * rate / 512)`` bytes, saturated at
 ``2^24 - 1``. ``OP_AIRTIME`` returns ``overhead * 256 + 8 * 2^14 * bytes * recip``
 in ``AIR_W`` units (1/4096 us), rounded to nearest and saturated.
 

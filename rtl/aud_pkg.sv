@@ -312,14 +312,14 @@ package aud_pkg;
   } recip_t;
 
   typedef enum logic {
-    OP_BUDGET  = 1'b0,  // (time - overhead) * rate / 512, bytes
+    OP_BUDGET  = 1'b0,  // (span - overhead) * rate / 512, bytes
     OP_AIRTIME = 1'b1   // overhead + 8 * bytes / rate, AIR_W units
   } rcp_op_e;
 
   typedef struct packed {
     rcp_op_e            kind;
     logic [RADIO_W-1:0] radio;  // selects the PPDU overhead
-    logic [TXOP_W-1:0]  time;   // OP_BUDGET, 1/16 us
+    logic [TXOP_W-1:0]  span;   // OP_BUDGET time, 1/16 us
     logic [BYTES_W-1:0] bytes;  // OP_AIRTIME
     logic [RATE_W-1:0]  rate;
     recip_t             recip;

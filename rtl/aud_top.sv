@@ -219,6 +219,7 @@ module aud_top
       .o_prdata       (o_prdata),
       .o_pslverr      (o_pslverr),
       .i_init_done    (init_done),
+      .i_free_blocks  (free_blocks),
       .o_enable       (enable),
       .o_num_sta      (num_sta),
       .o_headroom     (headroom),
