@@ -198,6 +198,11 @@ module aud_top
   logic                              evt_rate_err;
   logic [N_RADIO-1:0]                evt_proto_err;
 
+  // Every ingress beat is one descriptor, so tlast carries nothing
+  logic unused_ing_tlast;
+
+  assign unused_ing_tlast = i_ing_tlast;
+
   assign init_done = ing_init_done & buf_init_done & rcp_init_done
                    & atf_init_done & agg_init_done & bat_init_done;
 
