@@ -61,6 +61,8 @@ while it is low.
 2.2 Enqueue and free blocks
 ---------------------------
 
+A queue is numbered ``{station, TID}`` (``queue_t``), station in the upper bits.
+
 ``aud_ing`` hands one admitted descriptor per cycle to ``aud_buf`` as an
 ``enq_t``. The buffer writes it at the tail of its queue and allocates a block
 when the tail block is full. ``o_free_blocks`` counts free blocks. It reflects
