@@ -321,7 +321,11 @@ The empty-batch reasons are listed below.
      - ``DISABLED``
      - ``CTRL.ENABLE`` is clear
 
-An empty batch is the header beat alone, with ``tlast`` set.
+An empty batch is the header beat alone, with ``tlast`` set. For
+``NO_STATION`` and ``DISABLED`` its ``sta``, ``tid`` and ``ssn`` are zero, and for the
+other reasons ``ssn`` is the window start when the queue was opened. ``WINDOW``
+needs a first frame beyond the window start, which happens only after expired
+retries were skipped or the window was made smaller.
 
 3.4 MPDU descriptor
 -------------------
@@ -446,7 +450,11 @@ Admission handles one descriptor per cycle. ``F`` is reduced by one for every
 admitted descriptor that has not yet been written into the buffer, so an
 admitted descriptor always finds a slot. ``F`` can therefore lag the value read
 in ``FREE_BLOCKS`` by up to 8 admitted descriptors, and a testbench that predicts
-drops near the threshold must allow that range. An admitted descriptor is
+drops near the threshold must allow that range. ``Q`` counts every earlier
+admitted descriptor of the station-TID. A queue of ``n`` descriptors holds at
+most ``ceil(n / 4) + 3`` blocks, and the blocks of released descriptors are free
+within 64 cycles of the last of their completion records. Invalid descriptors
+are counted in no counter. An admitted descriptor is
 counted in the station's enqueued counter.
 
 5. Queues and batches
@@ -472,7 +480,8 @@ for ``(r, a)`` (section 7) and one of its two TIDs of AC ``a``, and builds the
 batch from that queue as follows.
 
 1. ``T1 = min(X, TXOP_LIMIT[a])`` and ``T2 = min(T1, max(D, 0))``, where ``D`` is
-   the station's deficit on ``(r, a)`` in 1/16 us. With the radio's
+   the station's deficit on ``(r, a)`` in 1/16 us, rounded down (its 8 fraction
+   bits are dropped). With the radio's
    ``OVERHEADr`` register ``O`` and the station's rate code ``c`` on radio
    ``r``, the byte budgets are ``B1 = floor(max(T1 - O, 0) x c / 512)`` and
    ``B2 = floor(max(T2 - O, 0) x c / 512)``.
@@ -489,7 +498,11 @@ batch from that queue as follows.
    reason ``TXOP_SHORT``. If it lies outside the window, the batch is empty with
    reason ``WINDOW``.
 
-Frames enqueued while a batch is being built may or may not join it. The
+Frames enqueued while a batch is being built may or may not join it. A frame
+admitted to an empty queue is visible to the scheduler within 64 cycles of its
+ingress handshake. A station that becomes eligible on a ring where no other
+station is eligible is offered to that ring's radio within 4 x (stations on the
+ring) + 256 cycles. The
 first MPDU beat appears within 40 cycles of the request handshake when the
 radio does not backpressure, and later beats follow at 0.8 MPDU per cycle or
 faster (these are performance targets, section 13).
@@ -515,6 +528,8 @@ it waited. A full pass takes far less than 32 seconds, half the wrap of the
 
 A released frame that already had a sequence number leaves a gap in the
 client's reorder window. The block then queues one BlockAckReq (section 6.4).
+When the first frames of a queue are expired, the batch header's ``ssn`` may or
+may not count them, because the aging sweep can release them at any time.
 
 5.4 Batch tag
 -------------
@@ -570,7 +585,9 @@ it equals ``next_sn``. Both are zero after reset and after a delete.
 When a completion or a lifetime release returns a frame that had a sequence
 number without acknowledgement (status ``RETRY_LIMIT`` or ``EXPIRED``), one
 BlockAckReq request with the new window start is issued after that
-completion or release, on the radio of the queue's last batch.
+completion or release, on the radio of the queue's last batch. A completion,
+a lane's release of expired head frames and a sweep visit each issue at most
+one.
 
 6.5 Airtime
 -----------
@@ -597,6 +614,9 @@ backlogged TID of AC ``a`` without a batch in flight, and a positive deficit.
 ------------
 
 Each station has a deficit per radio and AC, in 1/16 us with 8 fraction bits.
+A station joins a ring with a deficit of zero and gets its first credit at its
+first visit after the ring's next round starts, so a station alone on its ring
+gets exactly one credit before its first batch.
 The ring's scheduler visits stations in ring order and serves eligible stations
 with a positive deficit, possibly several batches in a row. When a visit finds
 no eligible station with positive deficit, the ring starts a new round, and
@@ -632,7 +652,9 @@ A-MPDU byte and MPDU limits, the BlockAck window per TID and the TWT service
 period. It is written through the staging registers and committed one station
 at a time (section 10.4). A batch uses the values in force when it was opened.
 A commit is used by every batch whose request handshake comes 16 cycles or more
-after the commit's APB access.
+after the commit's APB access, and by the validation of every descriptor whose
+ingress handshake comes 16 cycles or more after it. This holds for radio mask
+changes too.
 
 8.2 Sleep
 ---------
@@ -646,7 +668,9 @@ failures are put back at its queue heads, and its data frames still expire.
 When ``TWT_DURATION`` is not zero, the station is schedulable only while
 ``(NOW_US - TWT_START) mod 2^32`` is below ``TWT_DURATION``. Once a period has
 ended the block advances ``TWT_START`` by ``TWT_INTERVAL``, for as many intervals
-as have passed, whether or not the station is backlogged.
+as have passed, whether or not the station is backlogged. A start in the future
+(``(NOW_US - TWT_START) mod 2^32`` at or above 2^31) is outside the period and is
+not advanced.
 
 8.4 Radio mask
 --------------
@@ -659,14 +683,17 @@ removes one stops it there at its next visit.
 --------
 
 A rate update is used by every batch whose request handshake comes 64 cycles
-or more after the update's handshake.
+or more after the update's handshake. An update for a station at or above
+``NUM_STA`` is stored like any other.
 
 8.6 Delete
 ----------
 
 Writing ``STA_CMD`` with ``DELETE`` starts a delete of the station and sets
 ``STATUS.DEL_BUSY``. From then on its descriptors are ``INVALID`` and it is not
-scheduled. A batch in flight completes normally. Then every descriptor of the
+scheduled. It is no longer scheduled for batches whose request handshake comes 16 cycles
+or more after the access. A batch in flight completes normally, retry limit and
+BlockAckReq included. Then every descriptor of the
 station still held is returned with status ``FLUSHED``, its queues, windows and
 occupancy are reset, ``DEL_BUSY`` clears and ``IRQ_STATUS.DEL_DONE`` is set. The
 station stays disabled until a commit enables it again, which is refused while
@@ -944,7 +971,8 @@ and its value is the result of the last change.
 10.7 Time base
 --------------
 
-``NOW_US`` increments every ``TICK_DIV`` clock cycles. The time unit of lifetimes
+``NOW_US`` is zero after reset and increments every ``TICK_DIV`` clock cycles. A
+change of ``TICK_DIV`` changes the rate from then on and keeps the count. The time unit of lifetimes
 and admission time stamps is ``NOW_US`` divided by 1,024.
 
 11. Requests that meet
@@ -994,8 +1022,8 @@ tags restart at zero. The host, the radios and rate control must abandon every
 open transfer. A radio returns no completion for a batch issued before the
 reset, and the host must treat every descriptor it had written as lost.
 
-While ``i_rst_n`` is low every ``valid`` output is low and every ``ready`` output
-is low. After reset the block clears its tables in a sweep of at most 12,288
+From the first rising edge of ``i_clk`` with ``i_rst_n`` low, and while it stays
+low, every ``valid`` output and every ``ready`` output is low. After reset the block clears its tables in a sweep of at most 12,288
 cycles. Until the sweep ends, ``o_ing_tready``, ``o_req_ready``, ``o_ba_tready`` and
 ``o_rate_ready`` stay low. The APB port works from the first cycle after reset,
 as section 10.1 describes. ``STATUS.INIT_DONE`` and ``IRQ_STATUS.INIT_DONE`` are
