@@ -1,0 +1,951 @@
+# ============================================================================
+# aud_model.py  Transaction-level reference model of the traffic manager
+# ============================================================================
+
+import math
+from collections import Counter, deque
+from dataclasses import dataclass, field, replace
+from fractions import Fraction
+
+from .records import (CNT_MOD, DATA, DISABLED, DROPPED, EAPOL, EMPTY_EXPIRED,
+                      EXPIRED, FLUSHED, INVALID, MGMT, MPDU_LEN_MAX, N_AC, N_BLOCK,
+                      N_RADIO, N_STA, NO_STATION, NONE, OK, RATE_MIN, RATE_RESET,
+                      REASON_NAME, RETRY_LIMIT, SN_MOD, STATUS_NAME, TID_TO_AC, TXOP_SHORT,
+                      WIN_SIZE, WINDOW, BatchHeader, BarRequest, Completion, Descriptor,
+                      MpduBeat, airtime, byte_budget, mpdu_cost)
+
+# ============================================================================
+# Timing allowances
+# ============================================================================
+
+STA_SETTLE    = 16    # station and AC commits, cycles before a request
+RATE_SETTLE   = 64    # rate update, cycles before a request
+DELETE_SETTLE = 4     # delete, cycles before an ingress handshake
+APB_SLACK     = 2     # APB access phase against the stamp taken by the testbench
+ADMIT_LAG     = 8     # admitted descriptors not yet counted out of F
+BLOCK_SLACK   = 2     # partly used blocks a queue may pin beyond its own count
+RELEASE_SLACK = 32    # blocks that a release may still hold after its record left
+US_SLACK      = 2     # error of the microsecond estimate
+
+FOREVER = 1 << 62
+
+IRQ_INIT_DONE = 1 << 0
+IRQ_DEL_DONE  = 1 << 1
+IRQ_INVALID   = 1 << 2
+IRQ_RATE_ERR  = 1 << 3
+
+
+def irq_proto(radio):
+    return 1 << (4 + radio)
+
+
+class ModelError(AssertionError):
+    pass
+
+
+# ============================================================================
+# Settings with history
+# ============================================================================
+
+
+class History:
+    """A setting and the cycle of each change, to allow for settling times."""
+
+    def __init__(self, value):
+        self.changes = [(-FOREVER, value)]
+
+    def set(self, cycle, value):
+        self.changes.append((cycle, value))
+
+    @property
+    def now(self):
+        return self.changes[-1][1]
+
+    def during(self, first, last):
+        values = []
+        for index, (cycle, value) in enumerate(self.changes):
+            following = self.changes[index + 1][0] if index + 1 < len(self.changes) else FOREVER
+            if cycle <= last and following > first:
+                values.append(value)
+        return values
+
+
+@dataclass(frozen=True)
+class StationConfig:
+    enable: bool = False
+    radios: int = 0
+    sleep: bool = False
+    weight: int = 1
+    max_bytes: int = 0
+    max_mpdus: int = 1
+    win: tuple = (0,) * 8
+    twt_start: int = 0
+    twt_duration: int = 0
+    twt_interval: int = 0
+
+    def window(self, tid):
+        return WIN_SIZE[self.win[tid]]
+
+
+@dataclass(frozen=True)
+class AcConfig:
+    txop: int = 64000
+    quantum: int = 4000
+    lifetime: int = 0
+    retry: int = 7
+    alpha: int = 0
+
+
+def sta_refusal(sta, cfg, num_sta, deleting):
+    """Why a station commit is refused, or None."""
+    if sta >= num_sta:
+        return "station not below NUM_STA"
+    if cfg.weight == 0:
+        return "weight 0"
+    if cfg.max_mpdus == 0 or cfg.max_mpdus > 1024:
+        return "MPDU limit out of range"
+    if 3 in cfg.win:
+        return "window code 3"
+    if cfg.twt_duration and cfg.twt_interval < cfg.twt_duration:
+        return "TWT interval below duration"
+    if cfg.enable and deleting:
+        return "enables a station under delete"
+    return None
+
+
+def ac_refusal(cfg):
+    if cfg.txop == 0 or cfg.quantum == 0 or cfg.retry == 0:
+        return "zero TXOP limit, quantum or retry limit"
+    return None
+
+
+def in_service(cfg, now_us):
+    if cfg.twt_duration == 0:
+        return True
+    offset = (now_us - cfg.twt_start) % (1 << 32)
+    if offset >= 1 << 31:
+        return False
+    if offset < cfg.twt_duration:
+        return True
+    return cfg.twt_interval and offset % cfg.twt_interval < cfg.twt_duration
+
+
+# ============================================================================
+# Frames, queues and batches
+# ============================================================================
+
+QUEUED, RETRY, INFLIGHT, RELEASING, RETURNED = "queued", "retry", "inflight", "releasing", "returned"
+
+
+class Frame:
+    __slots__ = ("desc", "cycle", "state", "tentative", "may_admit", "admitted", "expect", "sn",
+                 "failures", "send_key", "counted_lo", "counted_hi", "status", "deleted")
+
+    def __init__(self, desc, cycle):
+        self.desc = desc
+        self.cycle = cycle
+        self.state = QUEUED
+        self.tentative = set()   # immediate statuses still possible
+        self.may_admit = False
+        self.admitted = False    # known to be admitted
+        self.expect = set()      # statuses allowed once releasing
+        self.sn = None
+        self.failures = 0
+        self.send_key = None
+        self.counted_lo = False
+        self.counted_hi = False
+        self.status = None
+        self.deleted = False
+
+    @property
+    def key(self):
+        return (self.desc.sta, self.desc.tid)
+
+    @property
+    def lossless(self):
+        return self.desc.cls in (MGMT, EAPOL)
+
+    def __repr__(self):
+        return (f"frame cookie {self.desc.cookie:#x} sta {self.desc.sta} tid {self.desc.tid}"
+                f" {self.state} sn {self.sn}")
+
+
+class Queue:
+    def __init__(self, key):
+        self.key = key
+        self.fresh = deque()
+        self.retries = []
+        self.inflight = None
+        self.next_sn = 0
+        self.send_count = 0
+        self.last_radio = None
+        self.count_lo = 0
+        self.count_hi = 0
+        self.expired_sn = False
+
+    def window_start(self):
+        sent = ([] if self.inflight is None else self.inflight.frames) + self.retries
+        if sent:
+            return min(sent, key=lambda frame: frame.send_key).sn
+        return self.next_sn
+
+    def order(self):
+        yield from self.retries
+        yield from self.fresh
+
+    def backlogged(self):
+        return bool(self.retries or self.fresh)
+
+
+@dataclass
+class Batch:
+    radio: int
+    tag: int
+    sta: int
+    tid: int
+    ac: int
+    request_cycle: int
+    header_cycle: int
+    end_cycle: int
+    frames: list
+    size: int
+    rates: list
+    overhead: int
+    txop: int
+    measured: int = None
+    completed: bool = False
+    beat_cycles: list = field(default_factory=list)
+
+    @property
+    def sns(self):
+        return [frame.sn for frame in self.frames]
+
+    def estimate(self, code=None):
+        return airtime(self.size, code or self.rates[-1], self.overhead)
+
+
+# ============================================================================
+# Model
+# ============================================================================
+
+
+class Model:
+    """Checks what the block does at its ports against the specification.
+
+    The scheduler's choices, the deficit limit B2 and the moment of internal
+    events are not predicted. Where the specification leaves an outcome open,
+    the model keeps every allowed outcome and narrows it when the ports show
+    which one happened.
+    """
+
+    def __init__(self, log=None, keep_going=False):
+        self.log = log
+        self.keep_going = keep_going
+        self.errors = []
+        self.reset(0)
+
+    def reset(self, cycle):
+        self.frames = {}
+        self.queues = {}
+        self.sta_cfg = {}
+        self.ac_cfg = [History(AcConfig()) for _ in range(N_AC)]
+        self.rates = {}
+        self.enable = History(False)
+        self.num_sta = History(N_STA)
+        self.headroom = History(64)
+        self.overhead = [History(640) for _ in range(N_RADIO)]
+        self.tick_div = History(480)
+        self.us_base = None
+        self.tags = [0] * N_RADIO
+        self.deletes = {}
+        self.counters = {}
+        self.bars_expected = []
+        self.bars_seen = []
+        self.irq_must = 0
+        self.irq_may = 0
+        self.parked = []
+        self.blocks_lo = 0
+        self.blocks_hi = 0
+        self.cycle = cycle
+        self.stats = Counter()
+        self.batches = []
+        self.airtime_by_station = Counter()
+
+    def fail(self, message):
+        """Stop the test, or with keep_going log the error and carry on to see later ones."""
+        if not self.keep_going:
+            raise ModelError(message)
+        self.errors.append(message)
+        if self.log:
+            self.log.error("model: %s", message)
+
+    # ========================================================================
+    # Settings
+    # ========================================================================
+
+    def station(self, sta):
+        if sta not in self.sta_cfg:
+            self.sta_cfg[sta] = History(StationConfig())
+        return self.sta_cfg[sta]
+
+    def rate(self, sta, radio):
+        if (sta, radio) not in self.rates:
+            self.rates[(sta, radio)] = History(RATE_RESET)
+        return self.rates[(sta, radio)]
+
+    def queue(self, sta, tid):
+        key = (sta, tid)
+        if key not in self.queues:
+            self.queues[key] = Queue(key)
+        return self.queues[key]
+
+    def deleting(self, sta, cycle):
+        entry = self.deletes.get(sta)
+        return entry is not None and entry[0] <= cycle and entry[1] is None
+
+    def sta_commit(self, sta, cfg, cycle, refused):
+        expected = sta_refusal(sta, cfg, self.num_sta.now, sta in self.deletes
+                               and self.deletes[sta][1] is None)
+        if bool(expected) != refused:
+            self.fail(f"station {sta} commit {'refused' if refused else 'accepted'},"
+                      f" expected {expected or 'accepted'}")
+        if not refused:
+            self.station(sta).set(cycle, cfg)
+            if cfg.enable and sta in self.deletes:
+                del self.deletes[sta]
+
+    def ac_commit(self, ac, cfg, cycle, refused):
+        expected = ac_refusal(cfg)
+        if bool(expected) != refused:
+            self.fail(f"AC {ac} commit {'refused' if refused else 'accepted'},"
+                      f" expected {expected or 'accepted'}")
+        if not refused:
+            self.ac_cfg[ac].set(cycle, cfg)
+
+    def rate_update(self, radio, sta, code, cycle):
+        if code < RATE_MIN or radio == 3:
+            self.irq_must |= IRQ_RATE_ERR
+            return
+        self.rate(sta, radio).set(cycle, code)
+
+    def calibrate(self, cycle, now_us):
+        self.us_base = (cycle, now_us, self.tick_div.now)
+
+    def us_range(self, cycle):
+        if self.us_base is None:
+            return (-FOREVER, FOREVER)
+        base_cycle, base_us, tick = self.us_base
+        estimate = base_us + (cycle - base_cycle) // tick
+        return (estimate - US_SLACK, estimate + US_SLACK)
+
+    # ========================================================================
+    # Lifetime
+    # ========================================================================
+
+    def expiry(self, frame, cycle, first_cycle=None):
+        """(possible, certain) that a frame is expired at a cycle."""
+        if frame.lossless:
+            return False, False
+        history = self.ac_cfg[TID_TO_AC[frame.desc.tid]]
+        ever = [cfg.lifetime for cfg in history.during(frame.cycle, cycle)]
+        settled = [cfg.lifetime for cfg in
+                   history.during((first_cycle or cycle) - STA_SETTLE - APB_SLACK, cycle)]
+        if self.us_base is None:
+            return any(ever), False
+        admit_lo, admit_hi = self.us_range(frame.cycle)
+        now_lo, now_hi = self.us_range(cycle)
+        most = now_hi // 1024 - admit_lo // 1024
+        least = now_lo // 1024 - admit_hi // 1024
+        possible = any(life and most > life for life in ever)
+        certain = all(life and least > life for life in settled)
+        return possible, certain
+
+    # ========================================================================
+    # Occupancy
+    # ========================================================================
+
+    def _blocks(self, queue):
+        low = math.ceil(queue.count_lo / 4)
+        high = math.ceil(queue.count_hi / 4) + (BLOCK_SLACK if queue.count_hi else 0)
+        return low, high
+
+    def _recount(self, frame):
+        queue = self.queue(*frame.key)
+        want_lo = frame.admitted and frame.state in (QUEUED, RETRY, INFLIGHT)
+        want_hi = frame.may_admit and frame.state != RETURNED
+        if want_lo == frame.counted_lo and want_hi == frame.counted_hi:
+            return
+        low, high = self._blocks(queue)
+        queue.count_lo += int(want_lo) - int(frame.counted_lo)
+        queue.count_hi += int(want_hi) - int(frame.counted_hi)
+        frame.counted_lo, frame.counted_hi = want_lo, want_hi
+        new_low, new_high = self._blocks(queue)
+        self.blocks_lo += new_low - low
+        self.blocks_hi += new_high - high
+
+    def free_range(self):
+        return (N_BLOCK - self.blocks_hi - ADMIT_LAG - RELEASE_SLACK, N_BLOCK - self.blocks_lo)
+
+    def held(self):
+        return [frame for frame in self.frames.values() if frame.state != RETURNED]
+
+    # ========================================================================
+    # Ingress
+    # ========================================================================
+
+    def ingress(self, word, cycle):
+        desc = Descriptor.decode(word)
+        if desc.cookie in self.frames:
+            self.fail(f"testbench reused cookie {desc.cookie:#x}")
+        frame = Frame(desc, cycle)
+        self.frames[desc.cookie] = frame
+        self.stats["ingress"] += 1
+
+        # Validation
+        invalid_certain = (desc.cls == 3 or desc.length == 0 or desc.length > MPDU_LEN_MAX
+                           or desc.sta >= max(self.num_sta.during(cycle - APB_SLACK, cycle)))
+        invalid_possible = invalid_certain or desc.sta >= min(
+            self.num_sta.during(cycle - APB_SLACK, cycle))
+        if not invalid_certain:
+            enables = [cfg.enable for cfg in self.station(desc.sta).during(
+                cycle - STA_SETTLE - APB_SLACK, cycle)]
+            entry = self.deletes.get(desc.sta)
+            if entry is not None:
+                if cycle >= entry[0] + DELETE_SETTLE + APB_SLACK:
+                    enables = [False]
+                elif cycle >= entry[0] - APB_SLACK:
+                    enables = enables + [False]
+            invalid_certain = not any(enables)
+            invalid_possible = invalid_possible or not all(enables)
+        if invalid_possible:
+            frame.tentative.add(INVALID)
+            if invalid_certain:
+                self.irq_must |= IRQ_INVALID
+            self.irq_may |= IRQ_INVALID
+
+        # Admission
+        if not invalid_certain:
+            if desc.cls == DATA:
+                verdict = self.admission(frame)
+                if verdict != "admit":
+                    frame.tentative.add(DROPPED)
+                frame.may_admit = verdict != "drop"
+            else:
+                frame.may_admit = True
+
+        frame.admitted = frame.may_admit and not frame.tentative
+        if frame.may_admit:
+            self.queue(*frame.key).fresh.append(frame)
+            frame.state = QUEUED
+            if self.deleting(desc.sta, cycle + APB_SLACK + DELETE_SETTLE):
+                frame.expect.add(FLUSHED)
+        else:
+            frame.state = RELEASING
+            frame.expect = set(frame.tentative)
+        self._recount(frame)
+        self._retry_parked()
+
+    def admission(self, frame):
+        queue = self.queue(*frame.key)
+        ac = TID_TO_AC[frame.desc.tid]
+        cycle = frame.cycle
+        headrooms = self.headroom.during(cycle - APB_SLACK, cycle)
+        alphas = [cfg.alpha for cfg in self.ac_cfg[ac].during(cycle - STA_SETTLE - APB_SLACK,
+                                                               cycle)]
+        free_lo, free_hi = self.free_range()
+
+        def admits(free, occupancy, headroom, alpha):
+            if free <= headroom:
+                return False
+            limit = Fraction(4 * (free - headroom)) * Fraction(2) ** alpha
+            return occupancy < math.floor(limit)
+
+        must = all(admits(free_lo, queue.count_hi, h, a) for h in headrooms for a in alphas)
+        can = any(admits(free_hi, queue.count_lo, h, a) for h in headrooms for a in alphas)
+        if must:
+            return "admit"
+        if not can:
+            return "drop"
+        return "either"
+
+    # ========================================================================
+    # Completion records
+    # ========================================================================
+
+    def egress(self, word, cycle):
+        record = Completion.decode(word)
+        frame = self.frames.get(record.cookie)
+        if frame is None:
+            self.parked.append((word, cycle))
+            if len(self.parked) > 64:
+                self.fail(f"completion record for an unknown descriptor: {record}")
+            return
+        self._check_record(frame, record, cycle)
+
+    def _retry_parked(self):
+        if not self.parked:
+            return
+        parked, self.parked = self.parked, []
+        for word, cycle in parked:
+            self.egress(word, cycle)
+
+    def allowed_statuses(self, frame, cycle):
+        if frame.state == RETURNED:
+            return set()
+        if frame.state == RELEASING:
+            return set(frame.expect)
+        if frame.state == INFLIGHT:
+            return set()
+        allowed = set(frame.tentative) | frame.expect
+        if self.expiry(frame, cycle)[0]:
+            allowed.add(EXPIRED)
+        if frame.desc.sta in self.deletes:
+            allowed.add(FLUSHED)
+        return allowed
+
+    def _check_record(self, frame, record, cycle):
+        desc = frame.desc
+        allowed = self.allowed_statuses(frame, cycle)
+        if frame.state == RETURNED:
+            self.fail(f"descriptor returned twice: {record}")
+        if record.status not in allowed:
+            names = sorted(STATUS_NAME[status] for status in allowed) or ["none yet"]
+            self.fail(f"unexpected status: {record}, {frame.state}, allowed {', '.join(names)}")
+        if (record.addr, record.length, record.sta, record.tid) != \
+                (desc.addr, desc.length, desc.sta, desc.tid):
+            self.fail(f"completion record fields differ from the descriptor: {record}")
+        immediate = record.status in (INVALID, DROPPED)
+        sn_valid = frame.sn is not None and not immediate
+        if record.sn_valid != sn_valid or (sn_valid and record.sn != frame.sn):
+            self.fail(f"sequence number of {record}, expected"
+                      f" {frame.sn if sn_valid else 'none'}")
+        failures = 0 if immediate else frame.failures
+        if record.retry != failures:
+            self.fail(f"retry count of {record}, expected {failures}")
+
+        # Retire the frame
+        queue = self.queue(*frame.key)
+        self._unlink(frame)
+        if immediate:
+            frame.may_admit = False
+            frame.admitted = False
+        else:
+            frame.admitted = True
+        if record.status == EXPIRED and frame.sn is not None:
+            queue.expired_sn = True
+        frame.state = RETURNED
+        frame.status = record.status
+        self._recount(frame)
+        self.stats[STATUS_NAME[record.status]] += 1
+
+        # Counters
+        ac = TID_TO_AC[desc.tid]
+        if record.status != INVALID:
+            counts = self.counters.setdefault((desc.sta, ac), [0, 0, 0])
+            counts[1 if record.status == DROPPED else 0] += 1
+
+    # ========================================================================
+    # Batches
+    # ========================================================================
+
+    def _station_problem(self, sta, tid, radio, ac, first, last):
+        if TID_TO_AC[tid] != ac:
+            return f"TID {tid} is not of AC {ac}"
+        if sta >= max(self.num_sta.during(first - APB_SLACK, last)):
+            return "station not below NUM_STA"
+        entry = self.deletes.get(sta)
+        if entry is not None and entry[0] + STA_SETTLE + APB_SLACK < first:
+            return "station under delete"
+        us_lo, us_hi = self.us_range(first)[0], self.us_range(last)[1]
+        reasons = set()
+        for cfg in self.station(sta).during(first - STA_SETTLE - APB_SLACK, last):
+            if not cfg.enable:
+                reasons.add("disabled")
+            elif not cfg.radios >> radio & 1:
+                reasons.add(f"radio {radio} not in mask")
+            elif cfg.sleep:
+                reasons.add("asleep")
+            elif cfg.twt_duration and us_hi - us_lo < 64 and not any(
+                    in_service(cfg, us) for us in range(us_lo, us_hi + 1)):
+                reasons.add("outside TWT service period")
+            else:
+                return None
+        return ", ".join(sorted(reasons))
+
+    def batch(self, radio, ac, txop, request_cycle, beats):
+        """Check one batch. beats holds (word, cycle) from the header on."""
+        header = BatchHeader.decode(beats[0][0])
+        header_cycle, end_cycle = beats[0][1], beats[-1][1]
+        where = f"radio {radio} batch at cycle {header_cycle}"
+        self.stats["batches"] += 1
+        self.stats[f"reason_{REASON_NAME[header.reason]}"
+                   if header.reason < len(REASON_NAME) else "reason_bad"] += 1
+
+        if header.ac != ac:
+            self.fail(f"{where}: header AC {header.ac}, request AC {ac}")
+        if header.reason != NONE:
+            if len(beats) != 1:
+                self.fail(f"{where}: empty batch ({REASON_NAME[header.reason]}) with"
+                          f" {len(beats)} beats")
+            if header.tag != self.tags[radio]:
+                self.fail(f"{where}: empty batch tag {header.tag}, expected {self.tags[radio]}")
+            self._empty_batch(radio, ac, txop, request_cycle, header, where)
+            return None
+        if len(beats) < 2:
+            self.fail(f"{where}: batch with reason 0 and no MPDU")
+        if header.tag != self.tags[radio]:
+            self.fail(f"{where}: tag {header.tag}, expected {self.tags[radio]}")
+        self.tags[radio] = (header.tag + 1) % 256
+        if False in self.enable.during(request_cycle - STA_SETTLE, request_cycle) and \
+                True not in self.enable.during(request_cycle - STA_SETTLE, header_cycle):
+            self.fail(f"{where}: batch while CTRL.ENABLE is clear")
+
+        sta, tid = header.sta, header.tid
+        problem = self._station_problem(sta, tid, radio, ac, request_cycle, header_cycle)
+        if problem:
+            self.fail(f"{where}: station {sta} TID {tid} not eligible: {problem}")
+        queue = self.queue(sta, tid)
+        if queue.inflight is not None:
+            self.fail(f"{where}: station {sta} TID {tid} already has the batch of radio"
+                      f" {queue.inflight.radio} tag {queue.inflight.tag} in flight")
+
+        mpdus = [MpduBeat.decode(word) for word, _ in beats[1:]]
+        cfgs = self.station(sta).during(request_cycle - STA_SETTLE - APB_SLACK, header_cycle)
+        acs = self.ac_cfg[ac].during(request_cycle - STA_SETTLE - APB_SLACK, header_cycle)
+        rates = self.rate(sta, radio).during(request_cycle - RATE_SETTLE - APB_SLACK, header_cycle)
+        overheads = self.overhead[radio].during(request_cycle - APB_SLACK, header_cycle)
+        budget = max(byte_budget(min(txop, cfg.txop), over, code)
+                     for cfg in acs for over in overheads for code in rates)
+        max_bytes = max(cfg.max_bytes for cfg in cfgs)
+        max_mpdus = max(cfg.max_mpdus for cfg in cfgs)
+        window = max(cfg.window(tid) for cfg in cfgs)
+        ssn = queue.window_start()
+
+        # Walk the queue order
+        order = list(queue.order())
+        index = 0
+        skipped = []
+        taken = []
+        size = 0
+        next_sn = queue.next_sn
+        for position, mpdu in enumerate(mpdus):
+            while True:
+                if index >= len(order):
+                    self.fail(f"{where}: MPDU {position} (addr {mpdu.addr:#x} sn {mpdu.sn})"
+                              f" is not the next frame of station {sta} TID {tid}")
+                frame = order[index]
+                if frame.desc.addr == mpdu.addr and frame.desc.length == mpdu.length:
+                    break
+                if frame.tentative and frame.state == QUEUED:
+                    self._unlink(frame)
+                    frame.state = RELEASING
+                    frame.expect = set(frame.tentative)
+                    frame.may_admit = False
+                    self._recount(frame)
+                    index += 1
+                    continue
+                if position == 0 and self.expiry(frame, header_cycle, request_cycle)[0]:
+                    skipped.append(frame)
+                    index += 1
+                    continue
+                self.fail(f"{where}: MPDU {position} (addr {mpdu.addr:#x} sn {mpdu.sn}) out of"
+                          f" order, expected {frame}")
+            index += 1
+            if self.expiry(frame, request_cycle)[1]:
+                self.fail(f"{where}: expired frame sent: {frame}")
+            if mpdu.mgmt != int(frame.lossless):
+                self.fail(f"{where}: mgmt bit of {frame}")
+            if frame.sn is None:
+                if mpdu.retry or mpdu.sn != next_sn:
+                    self.fail(f"{where}: new frame sent with sn {mpdu.sn} retry {mpdu.retry},"
+                              f" expected sn {next_sn} retry 0")
+                next_sn = (next_sn + 1) % SN_MOD
+            elif not mpdu.retry or mpdu.sn != frame.sn:
+                self.fail(f"{where}: retry sent with sn {mpdu.sn} retry {mpdu.retry},"
+                          f" expected sn {frame.sn} retry 1")
+            if (mpdu.sn - ssn) % SN_MOD >= window:
+                self.fail(f"{where}: sn {mpdu.sn} outside the window of {window} from {ssn}")
+            size += mpdu_cost(mpdu.length)
+            taken.append(frame)
+
+        if header.ssn != mpdus[0].sn:
+            self.fail(f"{where}: header ssn {header.ssn}, first MPDU sn {mpdus[0].sn}")
+        if len(taken) > max_mpdus:
+            self.fail(f"{where}: {len(taken)} MPDUs over the limit of {max_mpdus}")
+        if size > max_bytes:
+            self.fail(f"{where}: {size} bytes over the A-MPDU limit of {max_bytes}")
+        if size > budget:
+            self.fail(f"{where}: {size} bytes over the TXOP budget B1 = {budget}")
+
+        # Commit
+        for frame in skipped:
+            self._release(frame, {EXPIRED})
+        for frame in taken:
+            if frame.tentative:
+                frame.tentative.clear()
+                frame.admitted = True
+            if frame.sn is None:
+                frame.sn = queue.next_sn
+                queue.next_sn = (queue.next_sn + 1) % SN_MOD
+                frame.send_key = queue.send_count
+                queue.send_count += 1
+                queue.fresh.remove(frame)
+            else:
+                queue.retries.remove(frame)
+            frame.state = INFLIGHT
+            self._recount(frame)
+        record = Batch(radio, header.tag, sta, tid, ac, request_cycle, header_cycle, end_cycle,
+                       taken, size, rates, overheads[-1], txop,
+                       beat_cycles=[cycle for _, cycle in beats])
+        queue.inflight = record
+        queue.last_radio = radio
+        self.batches.append(record)
+        self.stats["mpdus"] += len(taken)
+        return record
+
+    def _empty_batch(self, radio, ac, txop, request_cycle, header, where):
+        reason = header.reason
+        if reason == DISABLED:
+            if True not in [not value for value in self.enable.during(
+                    request_cycle - STA_SETTLE, request_cycle + 64)]:
+                self.fail(f"{where}: DISABLED while CTRL.ENABLE is set")
+            if header.sta != 0:
+                self.fail(f"{where}: DISABLED batch with station {header.sta}")
+            return
+        if reason == NO_STATION:
+            if header.sta != 0:
+                self.fail(f"{where}: NO_STATION batch with station {header.sta}")
+            return
+        if reason not in (TXOP_SHORT, EMPTY_EXPIRED, WINDOW):
+            self.fail(f"{where}: unknown empty-batch reason {reason}")
+
+        sta, tid = header.sta, header.tid
+        problem = self._station_problem(sta, tid, radio, ac, request_cycle, request_cycle + 64)
+        if problem:
+            self.fail(f"{where}: {REASON_NAME[reason]} for station {sta} TID {tid},"
+                      f" not eligible: {problem}")
+        queue = self.queue(sta, tid)
+        if queue.inflight is not None:
+            self.fail(f"{where}: {REASON_NAME[reason]} for station {sta} TID {tid} with a batch"
+                      f" in flight")
+        order = [frame for frame in queue.order()]
+        starts = {queue.window_start()}
+
+        if reason == EMPTY_EXPIRED:
+            head = order[:4]
+            for frame in head:
+                possible, _ = self.expiry(frame, request_cycle + 64, request_cycle)
+                if not possible:
+                    self.fail(f"{where}: EXPIRED with an unexpired head frame {frame}")
+                self._release(frame, {EXPIRED})
+            starts.add(queue.window_start())
+        else:
+            live = [frame for frame in order
+                    if not self.expiry(frame, request_cycle + 64, request_cycle)[0]]
+            if not live:
+                self.fail(f"{where}: {REASON_NAME[reason]} for an empty queue")
+            head = live[0]
+            cfgs = self.station(sta).during(request_cycle - STA_SETTLE - APB_SLACK,
+                                            request_cycle + 64)
+            if reason == TXOP_SHORT:
+                acs = self.ac_cfg[ac].during(request_cycle - STA_SETTLE - APB_SLACK, request_cycle)
+                rates = self.rate(sta, radio).during(request_cycle - RATE_SETTLE - APB_SLACK,
+                                                     request_cycle + 64)
+                overheads = self.overhead[radio].during(request_cycle - APB_SLACK, request_cycle)
+                budget = min(byte_budget(min(txop, cfg.txop), over, code)
+                             for cfg in acs for over in overheads for code in rates)
+                limit = min(budget, min(cfg.max_bytes for cfg in cfgs))
+                if mpdu_cost(head.desc.length) <= limit:
+                    self.fail(f"{where}: TXOP_SHORT but the head frame costs"
+                              f" {mpdu_cost(head.desc.length)} bytes, within B1 {budget} and"
+                              f" the byte limit")
+            else:
+                sn = head.sn if head.sn is not None else queue.next_sn
+                if (sn - queue.window_start()) % SN_MOD < min(cfg.window(tid) for cfg in cfgs):
+                    self.fail(f"{where}: WINDOW but sn {sn} lies inside the window")
+        if header.ssn not in starts:
+            self.fail(f"{where}: empty batch ssn {header.ssn}, window start {sorted(starts)}")
+
+    def _unlink(self, frame):
+        queue = self.queue(*frame.key)
+        if frame.state == QUEUED and frame in queue.fresh:
+            queue.fresh.remove(frame)
+        elif frame.state == RETRY and frame in queue.retries:
+            queue.retries.remove(frame)
+
+    def _release(self, frame, statuses):
+        if frame.state in (QUEUED, RETRY):
+            self._unlink(frame)
+            frame.expect = set(statuses)
+            frame.state = RELEASING
+            frame.admitted = True
+            frame.tentative.clear()
+            self._recount(frame)
+
+    # ========================================================================
+    # Completions
+    # ========================================================================
+
+    def completion(self, batch, ssn, beats, bitmap, measured, cycle):
+        """A matching completion sent by the radio. Returns the frames that failed."""
+        queue = self.queue(batch.sta, batch.tid)
+        if queue.inflight is not batch:
+            self.fail(f"testbench completed a batch that is not in flight: {batch.sta}"
+                      f" {batch.tid} tag {batch.tag}")
+        last = batch.frames[-1].sn
+        if 1 <= (ssn - last - 1) % SN_MOD <= 2047:
+            self.irq_must |= irq_proto(batch.radio)
+            self.irq_may |= irq_proto(batch.radio)
+            beats = 0
+        deleting = batch.sta in self.deletes
+        limits = [cfg.retry for cfg in self.ac_cfg[batch.ac].during(cycle - STA_SETTLE, cycle)]
+        failed = []
+        for frame in batch.frames:
+            acked = False
+            if beats:
+                offset = (frame.sn - ssn) % SN_MOD
+                if offset < 64 * beats:
+                    acked = bool(bitmap[offset // 64] >> (offset % 64) & 1)
+                elif 1 <= (ssn - frame.sn) % SN_MOD <= 2047:
+                    acked = True
+            if acked:
+                frame.state = RELEASING
+                frame.expect = {OK}
+            else:
+                frame.failures += 1
+                failed.append(frame)
+                at_limit = {frame.failures >= limit for limit in limits}
+                if deleting:
+                    frame.state = RELEASING
+                    frame.expect = {FLUSHED} | ({RETRY_LIMIT} if True in at_limit else set())
+                elif at_limit == {True}:
+                    frame.state = RELEASING
+                    frame.expect = {RETRY_LIMIT}
+                elif at_limit == {False}:
+                    frame.state = RETRY
+                else:
+                    frame.state = RETRY
+                    frame.expect = {RETRY_LIMIT}
+            self._recount(frame)
+        queue.inflight = None
+        batch.completed = True
+        for frame in failed:
+            if frame.state == RETRY:
+                queue.retries.append(frame)
+        queue.retries.sort(key=lambda frame: frame.send_key)
+        if not deleting and any(frame.expect == {RETRY_LIMIT} and frame.state == RELEASING
+                                for frame in failed):
+            self.bars_expected.append((batch.radio, batch.sta, batch.tid,
+                                       queue.window_start()))
+        counts = self.counters.setdefault((batch.sta, batch.ac), [0, 0, 0])
+        counts[2] += measured
+        self.airtime_by_station[(batch.sta, batch.radio, batch.ac)] += measured
+        self.stats["completions"] += 1
+        return failed
+
+    def protocol_error(self, radio):
+        self.irq_must |= irq_proto(radio)
+        self.irq_may |= irq_proto(radio)
+        self.stats["protocol_errors"] += 1
+
+    def bar(self, radio, word, cycle):
+        request = BarRequest.decode(word)
+        entry = (radio, request.sta, request.tid, request.ssn)
+        self.bars_seen.append(entry)
+        if entry in self.bars_expected:
+            self.bars_expected.remove(entry)
+            return
+        queue = self.queues.get((request.sta, request.tid))
+        if queue is not None and (queue.expired_sn or any(
+                frame.sn is not None and EXPIRED in frame.expect for frame in
+                queue.retries + [f for f in self.frames.values()
+                                 if f.key == queue.key and f.state == RELEASING])):
+            return
+        if queue is not None and request.sta in self.deletes:
+            return
+        self.fail(f"unexpected BlockAckReq on radio {radio}: station {request.sta} TID"
+                  f" {request.tid} ssn {request.ssn}")
+
+    # ========================================================================
+    # Delete
+    # ========================================================================
+
+    def delete(self, sta, cycle, refused):
+        running = any(entry[1] is None for entry in self.deletes.values())
+        if running != refused:
+            self.fail(f"delete of station {sta} {'refused' if refused else 'accepted'}"
+                      f" with{'' if running else 'out'} a delete running")
+        if refused:
+            return
+        self.deletes[sta] = [cycle, None]
+        for frame in self.frames.values():
+            if frame.desc.sta == sta and frame.state in (QUEUED, RETRY):
+                frame.expect.add(FLUSHED)
+
+    def delete_done(self, sta, cycle):
+        entry = self.deletes.get(sta)
+        if entry is None or entry[1] is not None:
+            self.fail(f"delete of station {sta} finished without a start")
+        entry[1] = cycle
+        self.irq_must |= IRQ_DEL_DONE
+        self.irq_may |= IRQ_DEL_DONE
+        for frame in self.frames.values():
+            if frame.desc.sta != sta:
+                continue
+            if frame.state == INFLIGHT:
+                self.fail(f"delete of station {sta} finished with {frame} in flight")
+            if frame.state in (QUEUED, RETRY):
+                self._unlink(frame)
+                frame.state = RELEASING
+                frame.expect = frame.expect | {FLUSHED} | frame.tentative
+                self._recount(frame)
+        for tid in range(8):
+            queue = self.queue(sta, tid)
+            queue.fresh.clear()
+            queue.retries.clear()
+            queue.next_sn = 0
+            queue.send_count = 0
+        cfg = self.station(sta).now
+        self.station(sta).set(cycle, replace(cfg, enable=False))
+
+    # ========================================================================
+    # Quiescent checks
+    # ========================================================================
+
+    def tim_expected(self, radio):
+        stations = set()
+        for (sta, tid), queue in self.queues.items():
+            cfg = self.station(sta).now
+            if cfg.sleep and cfg.radios >> radio & 1 and (queue.retries or queue.fresh):
+                stations.add(sta)
+        return stations
+
+    def counter_expected(self, sta, ac):
+        counts = self.counters.get((sta, ac), [0, 0, 0])
+        return [count % CNT_MOD for count in counts]
+
+    def counter_clear(self, sta, ac):
+        self.counters[(sta, ac)] = [0, 0, 0]
+
+    def check_drained(self):
+        """Every descriptor has come back, every BlockAckReq was seen."""
+        if self.errors:
+            raise ModelError(f"{len(self.errors)} model errors, first: {self.errors[0]}")
+        problems = []
+        for frame in self.frames.values():
+            if frame.state != RETURNED:
+                problems.append(repr(frame))
+        if problems:
+            self.fail(f"{len(problems)} descriptors not returned: {', '.join(problems[:8])}")
+        if self.parked:
+            self.fail(f"{len(self.parked)} completion records for unknown descriptors")
+        if self.bars_expected:
+            self.fail(f"BlockAckReq requests never seen (radio, sta, tid, ssn):"
+                      f" {self.bars_expected[:8]}")
+        for queue in self.queues.values():
+            if queue.expired_sn and not any(seen[1:3] == queue.key for seen in self.bars_seen):
+                self.fail(f"no BlockAckReq after an expired frame with a sequence number on"
+                          f" station {queue.key[0]} TID {queue.key[1]}")
+
+    def summary(self):
+        return ", ".join(f"{name} {count}" for name, count in sorted(self.stats.items()))

@@ -1,0 +1,2 @@
+-f rtl/aud_top.f
+dv/top/tb_aud_top.sv
