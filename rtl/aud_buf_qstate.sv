@@ -1,0 +1,549 @@
+// ============================================================================
+// aud_buf_qstate.sv  Queue state read-modify-write pipeline
+// ============================================================================
+
+module aud_buf_qstate
+  import aud_pkg::*;
+  import aud_buf_pkg::*;
+(
+    input  logic i_clk,
+    input  logic i_rst_n,
+    output logic o_init_done,
+
+    // Enqueue
+    input  logic i_enq_valid,
+    output logic o_enq_ready,
+    input  enq_t i_enq,
+
+    // Reader open and commit
+    input  logic    [N_CTX-1:0] i_open_valid,
+    output logic    [N_CTX-1:0] o_open_ready,
+    input  queue_t  [N_CTX-1:0] i_open_queue,
+    input  logic    [N_CTX-1:0] i_commit_valid,
+    output logic    [N_CTX-1:0] o_commit_ready,
+    input  commit_t [N_CTX-1:0] i_commit,
+
+    // Completion walk start and end
+    input  logic      i_wstart_valid,
+    output logic      o_wstart_ready,
+    input  walk_req_t i_wstart,
+    input  logic      i_wend_valid,
+    output logic      o_wend_ready,
+    input  queue_t    i_wend_queue,
+    input  wend_t     i_wend,
+
+    // Block allocation
+    input  logic               i_alloc_valid,
+    input  logic [BLOCK_W-1:0] i_alloc_block,
+    output logic               o_alloc,
+
+    // Enqueue writes
+    output logic                o_slot_wr_valid,
+    output ptr_t                o_slot_wr_ptr,
+    output slot_t               o_slot_wr_data,
+    output logic                o_link_wr_valid,
+    output logic  [BLOCK_W-1:0] o_link_wr_block,
+    output logic  [BLOCK_W-1:0] o_link_wr_next,
+
+    // Responses
+    output logic                  o_open_rsp_valid,
+    output logic      [CTX_W-1:0] o_open_rsp_ctx,
+    output logic                  o_wstart_rsp_valid,
+    output snap_t                 o_rsp_state,
+    output logic                  o_wend_rsp_valid,
+    output wend_rsp_t             o_wend_rsp,
+
+    // Backlog transitions
+    output logic   o_bl_valid,
+    output queue_t o_bl_queue,
+    output logic   o_bl_nonempty
+);
+
+  localparam int N_REQ = 2 * N_CTX + 3;
+  localparam int REQ_W = $clog2(N_REQ);
+  localparam int REQ_ENQ = 0;
+  localparam int REQ_OPEN = 1;
+  localparam int REQ_COMMIT = 1 + N_CTX;
+  localparam int REQ_WSTART = 1 + 2 * N_CTX;
+  localparam int REQ_WEND = 2 + 2 * N_CTX;
+  localparam int HISTORY = 3;
+
+  // ==========================================================================
+  // Reset sweep
+  // ==========================================================================
+
+  logic               init_done_r;
+  logic [QUEUE_W-1:0] init_queue_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_done_r  <= 1'b0;
+      init_queue_r <= '0;
+    end else if (!init_done_r) begin
+      init_queue_r <= init_queue_r + 1'b1;
+      if (init_queue_r == QUEUE_W'(N_QUEUE - 1)) begin
+        init_done_r <= 1'b1;
+      end
+    end
+  end
+
+  assign o_init_done = init_done_r;
+
+  // ==========================================================================
+  // Arbitration
+  // ==========================================================================
+
+  logic [N_REQ-1:0] request;
+  logic [N_REQ-1:0] grant;
+  logic [REQ_W-1:0] last_grant_r;
+  logic [REQ_W-1:0] pick;
+  logic             pick_valid;
+  qop_t             op_in;
+
+  always_comb begin
+    request                    = '0;
+    request[REQ_ENQ]           = i_enq_valid;
+    request[REQ_OPEN+:N_CTX]   = i_open_valid;
+    request[REQ_COMMIT+:N_CTX] = i_commit_valid;
+    request[REQ_WSTART]        = i_wstart_valid;
+    request[REQ_WEND]          = i_wend_valid;
+    if (!init_done_r) begin
+      request = '0;
+    end
+  end
+
+  // Round robin, starting after the last grant
+  always_comb begin
+    pick       = '0;
+    pick_valid = 1'b0;
+    for (int index = 0; index < N_REQ; index++) begin
+      if (!pick_valid && request[index] && REQ_W'(index) > last_grant_r) begin
+        pick       = REQ_W'(index);
+        pick_valid = 1'b1;
+      end
+    end
+    for (int index = 0; index < N_REQ; index++) begin
+      if (!pick_valid && request[index]) begin
+        pick       = REQ_W'(index);
+        pick_valid = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    grant = '0;
+    if (pick_valid) begin
+      grant[pick] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_grant_r <= '0;
+    end else if (pick_valid) begin
+      last_grant_r <= pick;
+    end
+  end
+
+  assign o_enq_ready    = grant[REQ_ENQ];
+  assign o_open_ready   = grant[REQ_OPEN+:N_CTX];
+  assign o_commit_ready = grant[REQ_COMMIT+:N_CTX];
+  assign o_wstart_ready = grant[REQ_WSTART];
+  assign o_wend_ready   = grant[REQ_WEND];
+
+  // Operation record
+  always_comb begin
+    op_in       = '0;
+    op_in.slot  = i_enq.slot;
+    op_in.queue = i_enq.queue;
+    op_in.kind  = QOP_ENQ;
+    for (int ctx = 0; ctx < N_CTX; ctx++) begin
+      if (grant[REQ_OPEN+ctx]) begin
+        op_in.kind  = QOP_OPEN;
+        op_in.ctx   = CTX_W'(ctx);
+        op_in.queue = i_open_queue[ctx];
+      end
+      if (grant[REQ_COMMIT+ctx]) begin
+        op_in.kind   = QOP_COMMIT;
+        op_in.ctx    = CTX_W'(ctx);
+        op_in.queue  = i_commit[ctx].queue;
+        op_in.commit = i_commit[ctx];
+      end
+    end
+    if (grant[REQ_WSTART]) begin
+      op_in.kind  = QOP_WSTART;
+      op_in.queue = i_wstart.queue;
+    end
+    if (grant[REQ_WEND]) begin
+      op_in.kind  = QOP_WEND;
+      op_in.queue = i_wend_queue;
+      op_in.wend  = i_wend;
+    end
+  end
+
+  // ==========================================================================
+  // Pipeline and state RAM
+  // ==========================================================================
+
+  logic    s1_valid_r;
+  qop_t    s1_op_r;
+  logic    s2_valid_r;
+  qop_t    s2_op_r;
+  logic    s3_valid_r;
+  qop_e    s3_kind_r;
+  logic [CTX_W-1:0] s3_ctx_r;
+  queue_t  s3_queue_r;
+  slot_t   s3_slot_r;
+  qstate_t s3_state_r;
+  qstate_t ram_rdata;
+  logic    ram_wr_en;
+  queue_t  ram_wr_addr;
+  qstate_t ram_wr_data;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r <= 1'b0;
+      s2_valid_r <= 1'b0;
+      s3_valid_r <= 1'b0;
+    end else begin
+      s1_valid_r <= pick_valid;
+      s2_valid_r <= s1_valid_r;
+      s3_valid_r <= s2_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s1_op_r <= op_in;
+    s2_op_r <= s1_op_r;
+    s3_kind_r <= s2_op_r.kind;
+    s3_ctx_r <= s2_op_r.ctx;
+    s3_queue_r <= s2_op_r.queue;
+    s3_slot_r <= s2_op_r.slot;
+  end
+
+  assign ram_wr_en   = !init_done_r || s3_valid_r;
+  assign ram_wr_addr = init_done_r ? s3_queue_r : init_queue_r;
+  assign ram_wr_data = init_done_r ? s3_state_r : '0;
+
+  aud_ram_1r1w #(
+      .DEPTH(N_QUEUE),
+      .WIDTH(QSTATE_BITS)
+  ) u_state (
+      .i_clk    (i_clk),
+      .i_rd_en  (pick_valid),
+      .i_rd_addr(op_in.queue),
+      .o_rd_data(ram_rdata),
+      .i_wr_en  (ram_wr_en),
+      .i_wr_addr(ram_wr_addr),
+      .i_wr_data(ram_wr_data)
+  );
+
+  // ==========================================================================
+  // Forwarding
+  // ==========================================================================
+
+  // The RAM read of the operation in S2 was issued two cycles ago and misses
+  // the writes of the three operations ahead of it, which are kept here.
+  logic    [HISTORY-1:0] hist_valid_r;
+  queue_t  [HISTORY-1:0] hist_queue_r;
+  qstate_t [HISTORY-1:0] hist_state_r;
+  qstate_t               cur;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hist_valid_r <= '0;
+    end else begin
+      hist_valid_r <= {hist_valid_r[HISTORY-2:0], s3_valid_r};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    hist_queue_r <= {hist_queue_r[HISTORY-2:0], s3_queue_r};
+    hist_state_r <= {hist_state_r[HISTORY-2:0], s3_state_r};
+  end
+
+  always_comb begin
+    cur = ram_rdata;
+    for (int age = HISTORY - 2; age >= 0; age--) begin
+      if (hist_valid_r[age] && hist_queue_r[age] == s2_op_r.queue) begin
+        cur = hist_state_r[age];
+      end
+    end
+    if (s3_valid_r && s3_queue_r == s2_op_r.queue) begin
+      cur = s3_state_r;
+    end
+  end
+
+  // ==========================================================================
+  // Modify
+  // ==========================================================================
+
+  qstate_t                 nxt;
+  logic                    alloc;
+  logic                    slot_wr;
+  ptr_t                    slot_wr_ptr;
+  logic                    link_wr;
+  logic      [BLOCK_W-1:0] link_wr_block;
+  wend_rsp_t               wend_rsp;
+  xptr_t                   send_real;
+  logic                    last_is_send;
+  logic      [COUNT_W-1:0] backlog_now;
+  logic      [COUNT_W-1:0] backlog_nxt;
+  logic      [MPDUN_W-1:0] cm_retries;
+  logic      [MPDUN_W-1:0] cm_fresh;
+  ptr_t                    cm_last_new;
+  wend_t                   we;
+
+  assign cm_retries  = s2_op_r.commit.retries;
+  assign cm_fresh    = s2_op_r.commit.fresh;
+  assign cm_last_new = s2_op_r.commit.last_new;
+  assign we = s2_op_r.wend;
+
+  // Send pointer past the end of its block resolves to the next block
+  always_comb begin
+    send_real = cur.send;
+    if (cur.send.slot == PAST_BLOCK) begin
+      send_real.block = we.last_link;
+      send_real.slot  = '0;
+    end
+  end
+
+  assign last_is_send = (we.listed != '0) && (we.last_block == send_real.block);
+
+  always_comb begin
+    nxt           = cur;
+    alloc         = 1'b0;
+    slot_wr       = 1'b0;
+    slot_wr_ptr   = '0;
+    link_wr       = 1'b0;
+    link_wr_block = cur.tail.block;
+    wend_rsp      = '0;
+
+    case (s2_op_r.kind)
+
+      // Enqueue at the tail
+      QOP_ENQ: begin
+        slot_wr     = 1'b1;
+        nxt.fresh   = cur.fresh + 1'b1;
+        slot_wr_ptr = {cur.tail.block, cur.tail.slot[SLOT_W-1:0]};
+        if (!cur.chain || cur.tail.slot == PAST_BLOCK) begin
+          alloc          = 1'b1;
+          link_wr        = cur.chain;
+          slot_wr_ptr    = {i_alloc_block, SLOT_W'(0)};
+          nxt.tail.block = i_alloc_block;
+          nxt.tail.slot  = XSLOT_W'(1);
+        end else begin
+          nxt.tail.slot = cur.tail.slot + 1'b1;
+        end
+        if (!cur.chain) begin
+          nxt.chain = 1'b1;
+          nxt.head  = i_alloc_block;
+        end
+        if (cur.fresh == '0) begin
+          nxt.send.block = slot_wr_ptr[PTR_W-1:SLOT_W];
+          nxt.send.slot  = {1'b0, slot_wr_ptr[SLOT_W-1:0]};
+        end
+      end
+
+      // Batch commit
+      QOP_COMMIT: begin
+        nxt.retries     = cur.retries - COUNT_W'(cm_retries);
+        nxt.out_retries = cur.out_retries + COUNT_W'(cm_retries);
+        nxt.fresh       = cur.fresh - COUNT_W'(cm_fresh);
+        nxt.out_fresh   = cur.out_fresh + COUNT_W'(cm_fresh);
+        if (cm_fresh != '0) begin
+          nxt.send.block = cm_last_new[PTR_W-1:SLOT_W];
+          nxt.send.slot  = {1'b0, cm_last_new[SLOT_W-1:0]} + 1'b1;
+          if (cur.out_fresh == '0) begin
+            nxt.out_start = cur.send;
+          end
+        end
+      end
+
+      // Walk end, kept slots become the retries
+      QOP_WEND: begin
+        nxt.out_retries = '0;
+        nxt.out_fresh   = '0;
+        nxt.retries     = we.kept;
+        if (we.mode == WALK_FLUSH || (we.kept == '0 && cur.fresh == '0)) begin
+          nxt = '0;
+          if (we.mode != WALK_FLUSH) begin
+            wend_rsp.free_to = we.listed;
+          end
+        end else if (we.kept == '0) begin
+          nxt.head         = send_real.block;
+          nxt.send         = send_real;
+          wend_rsp.free_to = we.listed - LIST_W'(last_is_send);
+        end else if (cur.fresh == '0) begin
+          nxt.tail.block     = we.cursor_block;
+          nxt.tail.slot      = we.cursor_slot;
+          wend_rsp.free_from = we.cursor_index + 1'b1;
+          wend_rsp.free_to   = we.listed;
+        end else begin
+          nxt.send           = send_real;
+          wend_rsp.free_from = we.cursor_index + 1'b1;
+          wend_rsp.free_to   = we.listed - LIST_W'(last_is_send);
+          wend_rsp.link      = (we.cursor_block != send_real.block);
+          wend_rsp.link_from = we.cursor_block;
+          wend_rsp.link_to   = send_real.block;
+        end
+      end
+
+      default: begin
+      end
+    endcase
+  end
+
+  assign o_alloc     = s2_valid_r && alloc;
+  assign backlog_now = cur.retries + cur.fresh;
+  assign backlog_nxt = nxt.retries + nxt.fresh;
+
+  // ==========================================================================
+  // Write and respond
+  // ==========================================================================
+
+  logic s3_slot_wr_r;
+  ptr_t s3_slot_wr_ptr_r;
+  logic s3_link_wr_r;
+  logic [BLOCK_W-1:0] s3_link_block_r;
+  logic [BLOCK_W-1:0] s3_link_next_r;
+  snap_t s3_rsp_state_r;
+  wend_rsp_t s3_wend_rsp_r;
+  logic s3_bl_r;
+  logic s3_bl_nonempty_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s3_slot_wr_r <= 1'b0;
+      s3_link_wr_r <= 1'b0;
+      s3_bl_r      <= 1'b0;
+    end else begin
+      s3_slot_wr_r <= s2_valid_r && slot_wr;
+      s3_link_wr_r <= s2_valid_r && link_wr;
+      s3_bl_r      <= s2_valid_r && ((backlog_now == '0) != (backlog_nxt == '0));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s3_state_r <= nxt;
+    s3_rsp_state_r <= '{
+        head: cur.head,
+        send: cur.send,
+        out_start: cur.out_start,
+        out_retries: cur.out_retries,
+        retries: cur.retries,
+        out_fresh: cur.out_fresh,
+        fresh: cur.fresh
+    };
+    s3_slot_wr_ptr_r <= slot_wr_ptr;
+    s3_link_block_r <= link_wr_block;
+    s3_link_next_r <= i_alloc_block;
+    s3_wend_rsp_r <= wend_rsp;
+    s3_bl_nonempty_r <= (backlog_nxt != '0);
+  end
+
+  assign o_slot_wr_valid    = s3_slot_wr_r;
+  assign o_slot_wr_ptr      = s3_slot_wr_ptr_r;
+  assign o_slot_wr_data     = s3_slot_r;
+  assign o_link_wr_valid    = s3_link_wr_r;
+  assign o_link_wr_block    = s3_link_block_r;
+  assign o_link_wr_next     = s3_link_next_r;
+
+  assign o_open_rsp_valid   = s3_valid_r && s3_kind_r == QOP_OPEN;
+  assign o_open_rsp_ctx     = s3_ctx_r;
+  assign o_wstart_rsp_valid = s3_valid_r && s3_kind_r == QOP_WSTART;
+  assign o_rsp_state        = s3_rsp_state_r;
+  assign o_wend_rsp_valid   = s3_valid_r && s3_kind_r == QOP_WEND;
+  assign o_wend_rsp         = s3_wend_rsp_r;
+
+  assign o_bl_valid         = s3_bl_r;
+  assign o_bl_queue         = s3_queue_r;
+  assign o_bl_nonempty      = s3_bl_nonempty_r;
+
+`ifndef SYNTHESIS
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  logic s2_enq;
+  logic s2_commit;
+  logic s2_wend;
+  logic s2_open;
+
+  assign s2_enq    = s2_valid_r && s2_op_r.kind == QOP_ENQ;
+  assign s2_commit = s2_valid_r && s2_op_r.kind == QOP_COMMIT;
+  assign s2_wend   = s2_valid_r && s2_op_r.kind == QOP_WEND;
+  assign s2_open   = s2_valid_r && s2_op_r.kind == QOP_OPEN;
+
+  // Requests held until taken
+  a_enq_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_enq_valid && !o_enq_ready |=> i_enq_valid && $stable(
+      i_enq
+  ));
+  a_wstart_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wstart_valid && !o_wstart_ready |=> i_wstart_valid && $stable(
+      i_wstart
+  ));
+  a_wend_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wend_valid && !o_wend_ready |=> i_wend_valid && $stable(
+      i_wend
+  ));
+  a_one_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant));
+
+  // An admitted descriptor always finds a block
+  a_alloc_ok :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_alloc |-> i_alloc_valid);
+
+  // Counts never go negative
+  a_commit_retries :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s2_commit |-> COUNT_W'(cm_retries) <= cur.retries);
+  a_commit_fresh :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s2_commit |-> COUNT_W'(cm_fresh) <= cur.fresh);
+  a_commit_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s2_commit && cm_fresh != '0 |-> COUNT_W'(cm_retries) == cur.retries);
+  a_commit_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s2_commit && (cm_retries != '0 || cm_fresh != '0)
+      |-> cur.out_fresh == '0 || cm_retries == '0);
+  a_enq_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_enq |-> cur.fresh != '1);
+
+  // No batch in flight at open
+  a_open_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s2_open |-> cur.out_retries == '0 && cur.out_fresh == '0);
+
+  // Walk end sees a resolvable send pointer and a bounded gap
+  a_send_resolved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s2_wend && we.mode == WALK_COMPLETE && cur.fresh != '0 && cur.send.slot == PAST_BLOCK
+      |-> we.listed != '0 && we.last_block == cur.send.block);
+  a_gap_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s2_wend && we.mode == WALK_COMPLETE && we.kept != '0 && cur.fresh != '0
+      |-> (we.cursor_block == send_real.block)
+          ? (send_real.slot >= we.cursor_slot && send_real.slot - we.cursor_slot <= 3)
+          : (PAST_BLOCK - we.cursor_slot + send_real.slot <= 6));
+  a_flush_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s2_wend && we.mode == WALK_FLUSH |-> cur.out_retries == '0 && cur.out_fresh == '0);
+
+  // Chain present exactly when something is queued or outstanding
+  a_chain_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s3_valid_r |-> s3_state_r.chain == ((s3_state_r.retries | s3_state_r.fresh
+                                          | s3_state_r.out_retries | s3_state_r.out_fresh) != '0));
+  a_tail_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s3_valid_r && s3_state_r.chain |-> s3_state_r.tail.slot != '0
+      && s3_state_r.tail.slot <= PAST_BLOCK);
+`endif
+
+endmodule
