@@ -1,0 +1,979 @@
+# ============================================================================
+# test_aud_agg.py  Unit tests of the A-MPDU builder
+# ============================================================================
+
+import os
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly
+
+from unit.agg.agg_model import (
+    AC_CFG, BATCH_REC, BATCH_REQ, CAND, CLASS_DATA, CLASS_EAPOL, CLASS_MGMT, COMMIT, DEF_UPD,
+    EMPTY, MPDU, MPDU_HDR, N_AC, N_CTX, N_RADIO, OP_BUDGET, OPEN_RSP, RCP_OP, RD_BEAT, RD_INFO,
+    RECIP, RSN_DISABLED, RSN_EXPIRED, RSN_NO_STATION, SENT, SN_MOD, STA_WR, TXOP_MAX, WIN_SIZE,
+    Frame, Queue, airtime, budget_bytes, deficit_span, field_of, pack_array, predict_read,
+    predict_sweep, recip_of, tid_to_ac)
+
+CLOCK_NS = 2
+OPEN_LATENCY = 4
+INFO_LATENCY = 3
+BEAT_LATENCY = 2
+TAB_LATENCY = 3
+RES_LATENCY = 7
+FIRST_MPDU_CYCLES = 40
+MIN_RATE = 0.8
+MAX_TRIES = 8
+
+
+def value_of(handle):
+    """Integer value of a signal, with unknown bits read as zero."""
+    value = handle.value
+    try:
+        return int(value)
+    except ValueError:
+        return int(str(value).lower().replace("x", "0").replace("z", "0"), 2)
+
+
+class Attempt:
+    def __init__(self, cand, t_first, t_rest, lifetime):
+        self.cand = cand
+        self.t_first = t_first
+        self.t_rest = t_rest
+        self.lifetime = lifetime
+        self.spans = []
+
+
+class Request:
+    def __init__(self, ac, txop, presented, enabled):
+        self.ac = ac
+        self.txop = txop
+        self.presented = presented
+        self.enabled = enabled
+        self.takes = 0
+        self.commits = 0
+        self.expired_seen = False
+        self.expired_hdr = (0, 0, 0)
+        self.batches = []
+        self.exhausted = False
+
+
+class Lane:
+    def __init__(self):
+        self.requests = deque()   # accepted, not yet resolved
+        self.attempts = deque()
+        self.tag = 0
+        self.exp_recs = deque()
+        self.exp_airtime = deque()
+        self.dut_airtime = deque()
+        self.exp_charges = deque()
+        self.dut_charges = deque()
+        self.dut_batches = deque()
+        self.beats = []
+        self.first_mpdu = None
+        self.radio_busy = False   # request presented or batch not yet ended
+        self.presenting = False
+        self.presented = None
+        self.next_request = 0
+        self.latencies = []
+        self.rates = []
+        self.batches_done = 0
+        self.summary = []
+
+
+class Context:
+    def __init__(self):
+        self.open_rsp = deque()
+        self.open_ok = False
+        self.rsp = None
+        self.queue = None
+        self.snapshot = []
+        self.info_at = None
+        self.info = 0
+        self.beat_at = None
+        self.streaming = False
+        self.index = 0
+        self.presenting = False
+        self.sweep = None
+
+
+class Bench:
+    def __init__(self, dut, seed, ready=1.0, beat_rate=1.0, sweep=False, request_gap=(0, 0)):
+        self.dut = dut
+        # The regression seed moves every test to other stimulus.
+        self.rng = random.Random(seed + 1000 * int(os.environ.get("COCOTB_RANDOM_SEED", "1")))
+        self.ready = ready
+        self.beat_rate = beat_rate
+        self.sweep_open = sweep
+        self.request_gap = request_gap
+        self.cycle = 0
+        self.written = {}
+        self.errors = []
+        self.overhead = [400, 480, 560]
+        self.ac_cfg = [dict(txop_limit=TXOP_MAX, quantum=0, lifetime=0, retry_limit=7, alpha=0)
+                       for _ in range(N_AC)]
+        self.enable = 1
+        self.now_tu = 1000
+        self.queues = {}
+        self.rates = {}
+        self.limits = {}
+        self.sta_writes = deque()
+        self.next_ptr = 1
+        self.requests = [deque() for _ in range(N_RADIO)]
+        self.cands = [[deque() for _ in range(N_AC)] for _ in range(N_RADIO)]
+        self.sweep_visits = 0
+        self.sweep_frames = 0
+        self.marks = 0
+        self.in_reset = False
+        self.go = False
+        self.clear()
+        self.put("i_rst_n", 0)
+        cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start(start_high=False))
+        cocotb.start_soon(self.loop())
+
+    def clear(self):
+        """Forget everything in flight, as a reset of the unit does."""
+        self.lanes = [Lane() for _ in range(N_RADIO)]
+        self.ctx = [Context() for _ in range(N_CTX)]
+        self.tab = [deque() for _ in range(N_RADIO)]
+        self.res = [deque() for _ in range(N_RADIO)]
+        self.init_seen = False
+        for queue in self.queues.values():
+            queue.busy = False
+            queue.retries = queue.outstanding + queue.retries
+            queue.outstanding = []
+
+    def error(self, text):
+        if len(self.errors) < 20:
+            self.dut._log.error(f"cycle {self.cycle}: {text}")
+        self.errors.append(text)
+
+    def expect(self, what, got, wanted):
+        if got != wanted:
+            self.error(f"{what}: got {got}, expected {wanted}")
+
+    # ========================================================================
+    # Set-up
+    # ========================================================================
+
+    def queue(self, index):
+        if index not in self.queues:
+            self.queues[index] = Queue()
+        return self.queues[index]
+
+    def frame(self, length, cls=CLASS_DATA, age=0, sn=0, retry_count=0, expired=False):
+        ptr = self.next_ptr
+        self.next_ptr = (self.next_ptr + 1) & 0xFFFF
+        return Frame(ptr=ptr, addr=self.rng.getrandbits(36), length=length, cls=cls,
+                     ts=(self.now_tu - age) & 0xFFFF, sn=sn, retry_count=retry_count,
+                     expired=expired, cookie=self.rng.getrandbits(32))
+
+    def station(self, radio, sta, max_bytes=1 << 20, max_mpdus=1024, rate=4000):
+        self.limits[sta] = (max_bytes, max_mpdus)
+        self.sta_writes.append(STA_WR.pack(sta=sta, enable=1, radios=7, max_bytes=max_bytes,
+                                           max_mpdus=max_mpdus))
+        for r in range(N_RADIO):
+            self.rates[(r, sta)] = rate
+
+    def candidate(self, radio, ac, sta, tid, deficit=1 << 30):
+        self.cands[radio][ac].append((sta, tid, deficit & 0xFFFFFFFF))
+
+    def request(self, radio, ac, txop):
+        self.requests[radio].append((ac, txop))
+
+    # ========================================================================
+    # Cycle loop
+    # ========================================================================
+
+    def put(self, name, value):
+        if self.written.get(name) != value:
+            getattr(self.dut, name).value = value
+            self.written[name] = value
+
+    def chance(self, probability):
+        return probability >= 1.0 or self.rng.random() < probability
+
+    async def loop(self):
+        while True:
+            await FallingEdge(self.dut.i_clk)
+            self.cycle += 1
+            self.drive()
+            await ReadOnly()
+            if not self.in_reset:
+                self.sample()
+
+    def drive(self):
+        dut_init = self.init_seen
+        self.put("i_rst_n", 0 if self.in_reset else 1)
+        self.put("i_init_done", int(dut_init and not self.in_reset))
+        self.put("i_enable", self.enable)
+        self.put("i_now_tu", self.now_tu)
+        self.put("i_ac_cfg", pack_array(AC_CFG, self.ac_cfg))
+
+        # Station writes once the table sweep is over
+        if dut_init and self.sta_writes and not self.in_reset:
+            self.put("i_sta_wr_valid", 1)
+            self.put("i_sta_wr", self.sta_writes.popleft())
+        else:
+            self.put("i_sta_wr_valid", 0)
+
+        # Radios
+        valid = data = tready = 0
+        for r, lane in enumerate(self.lanes):
+            if (self.go and not lane.radio_busy and self.requests[r]
+                    and self.cycle >= lane.next_request):
+                lane.radio_busy = True
+                lane.presenting = True
+                lane.presented = self.cycle
+            if lane.presenting:
+                ac, txop = self.requests[r][0]
+                valid |= 1 << r
+                data |= BATCH_REQ.pack(ac=ac, txop=txop) << (r * BATCH_REQ.width)
+            if self.chance(self.ready):
+                tready |= 1 << r
+        self.put("i_req_valid", valid)
+        self.put("i_req", data)
+        self.put("i_mpdu_tready", tready)
+
+        # Candidates
+        valid = data = 0
+        for r in range(N_RADIO):
+            for ac in range(N_AC):
+                if self.cands[r][ac]:
+                    sta, tid, deficit = self.cands[r][ac][0]
+                    index = r * N_AC + ac
+                    valid |= 1 << index
+                    data |= CAND.pack(sta=sta, tid=tid, deficit=deficit) << (index * CAND.width)
+        self.put("i_cand_valid", valid)
+        self.put("i_cand", data)
+
+        # Opens and readers
+        open_ready = rsp_valid = rsp_ok = rsp_data = 0
+        rd_ready = info_valid = info_data = beat_valid = beat_data = 0
+        commit_ready = rec_ready = 0
+        for c, ctx in enumerate(self.ctx):
+            if self.chance(self.ready):
+                open_ready |= 1 << c
+            if self.chance(self.ready):
+                rd_ready |= 1 << c
+            if self.chance(self.ready):
+                commit_ready |= 1 << c
+            if self.chance(self.ready):
+                rec_ready |= 1 << c
+            if ctx.open_rsp and ctx.open_rsp[0][0] == self.cycle:
+                _, ok, rsp = ctx.open_rsp.popleft()
+                rsp_valid |= 1 << c
+                rsp_ok |= int(ok) << c
+                rsp_data |= rsp << (c * OPEN_RSP.width)
+            if ctx.info_at == self.cycle:
+                info_valid |= 1 << c
+                info_data |= ctx.info << (c * RD_INFO.width)
+            if (ctx.streaming and ctx.index < len(ctx.snapshot) and self.cycle >= ctx.beat_at
+                    and (ctx.presenting or self.chance(self.beat_rate))):
+                ctx.presenting = True
+                frame, retry = ctx.snapshot[ctx.index]
+                beat = RD_BEAT.pack(ptr=frame.ptr, retry=int(retry),
+                                    last=int(ctx.index == len(ctx.snapshot) - 1),
+                                    slot=frame.slot())
+                beat_valid |= 1 << c
+                beat_data |= beat << (c * RD_BEAT.width)
+        self.put("i_open_ready", open_ready)
+        self.put("i_open_rsp_valid", rsp_valid)
+        self.put("i_open_ok", rsp_ok)
+        if rsp_valid:
+            self.put("i_open_rsp", rsp_data)
+        self.put("i_rd_open_ready", rd_ready)
+        self.put("i_rd_info_valid", info_valid)
+        if info_valid:
+            self.put("i_rd_info", info_data)
+        self.put("i_rd_valid", beat_valid)
+        if beat_valid:
+            self.put("i_rd_beat", beat_data)
+        self.put("i_commit_ready", commit_ready)
+        self.put("i_rec_ready", rec_ready)
+        self.put("i_mark_ready", int(self.chance(self.ready)))
+
+        # Rate table and arithmetic
+        tab_valid = tab_rate = tab_recip = res_valid = res_data = op_ready = 0
+        for r in range(N_RADIO):
+            if self.tab[r] and self.tab[r][0][0] == self.cycle:
+                _, rate, recip = self.tab[r].popleft()
+                tab_valid |= 1 << r
+                tab_rate |= rate << (r * 16)
+                tab_recip |= recip << (r * RECIP.width)
+            if self.res[r] and self.res[r][0][0] == self.cycle:
+                _, result = self.res[r].popleft()
+                res_valid |= 1 << r
+                res_data |= result << (r * 32)
+            if self.chance(self.ready):
+                op_ready |= 1 << r
+        self.put("i_tab_valid", tab_valid)
+        if tab_valid:
+            self.put("i_tab_rate", tab_rate)
+            self.put("i_tab_recip", tab_recip)
+        self.put("i_res_valid", res_valid)
+        if res_valid:
+            self.put("i_res", res_data)
+        self.put("i_op_ready", op_ready)
+        self.put("i_charge_ready", int(self.chance(self.ready)))
+
+    # ========================================================================
+    # Sampling
+    # ========================================================================
+
+    def sample(self):
+        dut = self.dut
+        w = self.written
+        if not self.init_seen:
+            self.init_seen = bool(value_of(dut.o_init_done))
+            self.expect("request ready before init", value_of(dut.o_req_ready), 0)
+            return
+
+        # Requests and candidates
+        taken = value_of(dut.o_req_ready) & w["i_req_valid"]
+        take = value_of(dut.o_cand_take)
+        take_ac = value_of(dut.o_cand_take_ac) if take else 0
+        for r, lane in enumerate(self.lanes):
+            if taken >> r & 1:
+                lane.presenting = False
+                ac, txop = self.requests[r].popleft()
+                lane.requests.append(Request(ac, txop, lane.presented, self.enable))
+            if take >> r & 1:
+                self.take(r, field_of(take_ac, r, 2))
+
+        # Window opens and reader opens
+        opens = value_of(dut.o_open_valid) & w["i_open_ready"]
+        rd_opens = value_of(dut.o_rd_open_valid) & w["i_rd_open_ready"]
+        open_queue = value_of(dut.o_open_queue) if opens else 0
+        rd_queue = value_of(dut.o_rd_open_queue) if rd_opens else 0
+        for c in range(N_CTX):
+            if opens >> c & 1:
+                self.open(c, field_of(open_queue, c, 13))
+            if rd_opens >> c & 1:
+                self.rd_open(c, field_of(rd_queue, c, 13))
+
+        # Beats
+        beats = value_of(dut.o_rd_ready) & w["i_rd_valid"]
+        for c, ctx in enumerate(self.ctx):
+            if beats >> c & 1:
+                ctx.index += 1
+                ctx.presenting = False
+            elif not (w["i_rd_valid"] >> c & 1):
+                ctx.presenting = False
+
+        # Commits, then records
+        commits = value_of(dut.o_commit_valid) & w["i_commit_ready"]
+        if commits:
+            words = value_of(dut.o_commit)
+            for c in range(N_CTX):
+                if commits >> c & 1:
+                    self.commit(c, COMMIT.unpack(field_of(words, c, COMMIT.width)))
+        recs = value_of(dut.o_rec_valid) & w["i_rec_ready"]
+        if recs:
+            words = value_of(dut.o_rec)
+            for c in range(N_CTX):
+                if recs >> c & 1:
+                    self.record(c, BATCH_REC.unpack(field_of(words, c, BATCH_REC.width)))
+        if value_of(dut.o_mark_valid) and w["i_mark_ready"]:
+            self.mark(value_of(dut.o_mark_ptr), value_of(dut.o_mark_slot))
+
+        # Rate table and arithmetic
+        tab_reads = value_of(dut.o_tab_rd_valid)
+        if tab_reads:
+            stations = value_of(dut.o_tab_rd_sta)
+            for r in range(N_RADIO):
+                if tab_reads >> r & 1:
+                    self.tab_read(r, field_of(stations, r, 10))
+        ops = value_of(dut.o_op_valid) & w["i_op_ready"]
+        if ops:
+            words = value_of(dut.o_op)
+            for r in range(N_RADIO):
+                if ops >> r & 1:
+                    self.operation(r, RCP_OP.unpack(field_of(words, r, RCP_OP.width)))
+        if value_of(dut.o_charge_valid) and w["i_charge_ready"]:
+            charge = DEF_UPD.unpack(value_of(dut.o_charge))
+            self.lanes[charge["radio"] % N_RADIO].dut_charges.append(charge)
+
+        # MPDU streams
+        out = value_of(dut.o_mpdu_tvalid) & w["i_mpdu_tready"]
+        if out:
+            words = value_of(dut.o_mpdu_tdata)
+            lasts = value_of(dut.o_mpdu_tlast)
+            for r in range(N_RADIO):
+                if out >> r & 1:
+                    self.beat(r, field_of(words, r, 64), lasts >> r & 1)
+
+        for r in range(N_RADIO):
+            self.resolve(r)
+
+    # ========================================================================
+    # Emulated neighbours
+    # ========================================================================
+
+    def take(self, r, ac):
+        lane = self.lanes[r]
+        if not lane.requests:
+            self.error(f"lane {r} took a candidate with no request")
+            return
+        request = lane.requests[-1]
+        self.expect(f"lane {r} candidate AC", ac, request.ac)
+        if not self.cands[r][ac]:
+            self.error(f"lane {r} took an absent candidate")
+            return
+        sta, tid, deficit = self.cands[r][ac].popleft()
+        request.takes += 1
+        t_first = min(request.txop, self.ac_cfg[ac]["txop_limit"])
+        t_rest = min(t_first, deficit_span(deficit))
+        lane.attempts.append(Attempt((sta, tid, deficit), t_first, t_rest,
+                                     self.ac_cfg[ac]["lifetime"]))
+
+    def open(self, c, index):
+        ctx = self.ctx[c]
+        queue = self.queue(index)
+        ok = not queue.busy and not queue.refuse and (c < N_RADIO or self.sweep_open)
+        if c < N_RADIO:
+            lane = self.lanes[c]
+            if lane.attempts:
+                sta, tid, _ = lane.attempts[-1].cand
+                self.expect(f"lane {c} open queue", index, sta << 3 | tid)
+        if ok:
+            queue.busy = True
+        ctx.open_ok = ok
+        ctx.queue = index
+        ctx.rsp = dict(ssn=queue.ssn, next_sn=queue.next_sn, win=queue.win)
+        ctx.open_rsp.append((self.cycle + OPEN_LATENCY, ok, OPEN_RSP.pack(**ctx.rsp)))
+
+    def rd_open(self, c, index):
+        ctx = self.ctx[c]
+        queue = self.queue(index)
+        if c < N_RADIO and self.lanes[c].attempts:
+            sta, tid, _ = self.lanes[c].attempts[-1].cand
+            self.expect(f"lane {c} reader queue", index, sta << 3 | tid)
+        elif c == N_RADIO:
+            self.expect("sweep reader queue", index, ctx.queue)
+        ctx.snapshot = queue.snapshot()
+        ctx.info = RD_INFO.pack(retries=len(queue.retries), fresh=len(queue.fresh))
+        ctx.info_at = self.cycle + INFO_LATENCY
+        ctx.beat_at = ctx.info_at + BEAT_LATENCY
+        ctx.streaming = True
+        ctx.index = 0
+        ctx.presenting = False
+        if c == N_RADIO:
+            lifetime = self.ac_cfg[tid_to_ac(index & 7)]["lifetime"]
+            ctx.sweep = predict_sweep(ctx.snapshot, lifetime, self.now_tu)
+
+    def apply_commit(self, index, retries, fresh):
+        queue = self.queue(index)
+        queue.outstanding = queue.retries[:retries] + queue.fresh[:fresh]
+        queue.retries = queue.retries[retries:]
+        queue.fresh = queue.fresh[fresh:]
+
+    def commit(self, c, commit):
+        ctx = self.ctx[c]
+        ctx.streaming = False
+        ctx.presenting = False
+        ctx.info_at = None
+        self.expect(f"context {c} commit queue", commit["queue"], ctx.queue)
+        if c == N_RADIO:
+            self.sweep_commit(ctx, commit)
+        else:
+            self.lane_commit(c, ctx, commit)
+        self.apply_commit(ctx.queue, commit["retries"], commit["fresh"])
+
+    def lane_commit(self, r, ctx, commit):
+        lane = self.lanes[r]
+        request = next((req for req in lane.requests if req.commits < req.takes), None)
+        if request is None or not lane.attempts:
+            self.error(f"lane {r} commit with no candidate")
+            return
+        attempt = lane.attempts.popleft()
+        request.commits += 1
+        if not ctx.open_ok:
+            self.expect(f"lane {r} commit after a failed open",
+                        (commit["retries"], commit["fresh"]), (0, 0))
+            return
+
+        sta, tid, _ = attempt.cand
+        rate = self.rates.get((r, sta), 0)
+        exp, mant = recip_of(rate) if rate else (0, 1 << 23)
+        budget_first = budget_bytes(attempt.t_first, self.overhead[r], rate)
+        budget_rest = budget_bytes(attempt.t_rest, self.overhead[r], rate)
+        max_bytes, max_mpdus = self.limits.get(sta, (0, 0))
+        rsp = ctx.rsp
+        result = predict_read(ctx.snapshot, rsp["ssn"], rsp["next_sn"], rsp["win"],
+                              attempt.lifetime, self.now_tu, budget_first, budget_rest,
+                              max_bytes, max_mpdus)
+        self.expect(f"lane {r} budget spans", attempt.spans[-2:],
+                    [attempt.t_first, attempt.t_rest])
+        got = (commit["retries"], commit["fresh"])
+        self.expect(f"lane {r} commit counts", got, (result.used_retries, result.used_fresh))
+        if result.used_fresh:
+            self.expect(f"lane {r} commit last new", commit["last_new"], result.last_new)
+
+        estimate = airtime(self.overhead[r], result.nbytes, exp, mant) if result.mpdus else 0
+        tag = lane.tag
+        lane.exp_recs.append(dict(queue=sta << 3 | tid, radio=r, sweep=0, tag=tag,
+                                  ac=request.ac, expired=result.expired,
+                                  retries=result.sent_retries, fresh=result.sent_fresh,
+                                  first_sn=rsp["next_sn"], estimate=estimate))
+        if result.kind == SENT:
+            lane.tag = (tag + 1) & 0xFF
+            lane.exp_airtime.append(dict(bytes=result.nbytes, rate=rate,
+                                         recip=RECIP.pack(exp=exp, mant=mant)))
+            lane.exp_charges.append(dict(radio=r, ac=request.ac, sta=sta,
+                                         delta=(-estimate) & 0xFFFFFFFF))
+            header = MPDU_HDR.pack(sta=sta, tid=tid, ac=request.ac, reason=0,
+                                   ssn=result.mpdus[0][0], tag=tag)
+            words = [header] + [MPDU.pack(sn=sn, retry=retry, len=length, addr=addr, mgmt=mgmt)
+                                for sn, retry, length, addr, mgmt in result.mpdus]
+            request.batches.append(words)
+        elif result.kind == EMPTY:
+            request.batches.append([MPDU_HDR.pack(sta=sta, tid=tid, ac=request.ac,
+                                                  reason=result.reason, ssn=rsp["ssn"],
+                                                  tag=tag)])
+        else:
+            request.expired_seen = result.expired > 0
+            request.expired_hdr = (sta, tid, rsp["ssn"])
+
+    def sweep_commit(self, ctx, commit):
+        if not ctx.open_ok or ctx.sweep is None:
+            self.error("sweep commit without a successful open")
+            return
+        retries, fresh, last_new, count, marks = ctx.sweep
+        self.expect("sweep commit counts", (commit["retries"], commit["fresh"]), (retries, fresh))
+        if fresh:
+            self.expect("sweep commit last new", commit["last_new"], last_new)
+        if marks:
+            self.error(f"sweep committed with {len(marks)} marks missing")
+        self.sweep_frames += count
+
+    def record(self, c, rec):
+        ctx = self.ctx[c]
+        queue = self.queue(rec["queue"])
+        if c == N_RADIO:
+            count = ctx.sweep[3] if ctx.sweep else 0
+            wanted = dict(queue=ctx.queue, radio=0, sweep=1, tag=0, ac=tid_to_ac(ctx.queue & 7),
+                          expired=count, retries=0, fresh=0, first_sn=ctx.rsp["next_sn"],
+                          estimate=0)
+            self.expect("sweep record", rec, wanted)
+            self.sweep_visits += 1
+        else:
+            lane = self.lanes[c]
+            if not lane.exp_recs:
+                self.error(f"lane {c} record with no batch: {rec}")
+            else:
+                self.expect(f"lane {c} record", rec, lane.exp_recs.popleft())
+
+        # Completion with every MPDU acknowledged
+        if rec["retries"] or rec["fresh"]:
+            queue.next_sn = (rec["first_sn"] + rec["fresh"]) % SN_MOD
+        queue.outstanding = []
+        queue.ssn = queue.retries[0].sn if queue.retries else queue.next_sn
+        queue.busy = False
+
+    def mark(self, ptr, slot_word):
+        ctx = self.ctx[N_RADIO]
+        marks = ctx.sweep[4] if ctx.sweep else []
+        if ptr not in marks:
+            self.error(f"unexpected mark of slot {ptr}")
+            return
+        marks.remove(ptr)
+        frame = next(frame for frame, _ in ctx.snapshot if frame.ptr == ptr)
+        frame.expired = True
+        self.expect("mark slot", slot_word, frame.slot())
+        self.marks += 1
+
+    def tab_read(self, r, sta):
+        lane = self.lanes[r]
+        if lane.attempts:
+            self.expect(f"lane {r} table read", sta, lane.attempts[-1].cand[0])
+        rate = self.rates.get((r, sta), 0)
+        exp, mant = recip_of(rate) if rate else (0, 1 << 23)
+        self.tab[r].append((self.cycle + TAB_LATENCY, rate, RECIP.pack(exp=exp, mant=mant)))
+
+    def operation(self, r, op):
+        lane = self.lanes[r]
+        self.expect(f"lane {r} operation radio", op["radio"], r)
+        recip = RECIP.unpack(op["recip"])
+        if op["kind"] == OP_BUDGET:
+            if lane.attempts:
+                lane.attempts[-1].spans.append(op["span"])
+            result = budget_bytes(op["span"], self.overhead[r], op["rate"])
+        else:
+            lane.dut_airtime.append(dict(bytes=op["bytes"], rate=op["rate"], recip=op["recip"]))
+            result = airtime(self.overhead[r], op["bytes"], recip["exp"], recip["mant"])
+        due = self.cycle + RES_LATENCY
+        if self.res[r] and self.res[r][-1][0] >= due:
+            due = self.res[r][-1][0] + 1
+        self.res[r].append((due, result))
+
+    def beat(self, r, word, last):
+        lane = self.lanes[r]
+        lane.beats.append(word)
+        if len(lane.beats) == 2:
+            lane.first_mpdu = self.cycle
+        if last:
+            lane.dut_batches.append((lane.beats, lane.presented, lane.first_mpdu, self.cycle))
+            lane.beats = []
+            lane.first_mpdu = None
+            lane.radio_busy = False
+            lane.presented = None
+            low, high = self.request_gap
+            lane.next_request = self.cycle + self.rng.randint(low, high)
+
+    # ========================================================================
+    # Batch matching
+    # ========================================================================
+
+    def resolve(self, r):
+        lane = self.lanes[r]
+        while lane.dut_airtime and lane.exp_airtime:
+            self.expect(f"lane {r} airtime operation", lane.dut_airtime.popleft(),
+                        lane.exp_airtime.popleft())
+        while lane.dut_charges and lane.exp_charges:
+            self.expect(f"lane {r} charge", lane.dut_charges.popleft(),
+                        lane.exp_charges.popleft())
+
+        while lane.dut_batches and lane.requests:
+            request = lane.requests[0]
+            if request.commits < request.takes:
+                return
+            words, presented, first_mpdu, end = lane.dut_batches.popleft()
+            lane.requests.popleft()
+            lane.summary.append((MPDU_HDR.unpack(words[0])["reason"], len(words) - 1))
+            lane.batches_done += 1
+            wanted = request.batches[0] if request.batches else self.empty_batch(r, request)
+            if len(request.batches) > 1:
+                self.error(f"lane {r} request answered by {len(request.batches)} batches")
+            if words != wanted:
+                self.error(f"lane {r} batch mismatch: got {len(words)} beats "
+                           f"{[hex(word) for word in words[:4]]}, "
+                           f"expected {len(wanted)} {[hex(word) for word in wanted[:4]]}")
+            if first_mpdu is not None and request.takes == 1:
+                lane.latencies.append(first_mpdu - presented)
+                mpdus = len(words) - 1
+                lane.rates.append((mpdus, end - first_mpdu + 1))
+
+    def empty_batch(self, r, request):
+        lane = self.lanes[r]
+        if not request.enabled:
+            reason = RSN_DISABLED
+        elif request.takes < MAX_TRIES and self.cands[r][request.ac]:
+            self.error(f"lane {r} gave up with candidates left")
+            reason = RSN_NO_STATION
+        else:
+            reason = RSN_EXPIRED if request.expired_seen else RSN_NO_STATION
+        sta, tid, ssn = request.expired_hdr if reason == RSN_EXPIRED else (0, 0, 0)
+        return [MPDU_HDR.pack(sta=sta, tid=tid, ac=request.ac, reason=reason, ssn=ssn,
+                              tag=lane.tag)]
+
+    # ========================================================================
+    # Test steps
+    # ========================================================================
+
+    async def cycles(self, count):
+        for _ in range(count):
+            await FallingEdge(self.dut.i_clk)
+
+    async def start(self):
+        self.in_reset = True
+        await self.cycles(3)
+        self.in_reset = False
+        for _ in range(1200):
+            await FallingEdge(self.dut.i_clk)
+            if self.init_seen:
+                break
+        assert self.init_seen, "reset sweep did not end"
+        while self.sta_writes:
+            await FallingEdge(self.dut.i_clk)
+        await self.cycles(2)
+        self.go = True
+
+    def idle(self):
+        return (not any(self.requests) and all(
+            not lane.requests and not lane.radio_busy and not lane.exp_recs
+            and not lane.exp_charges and not lane.dut_charges and not lane.exp_airtime
+            for lane in self.lanes))
+
+    async def drain(self, limit=200000):
+        for _ in range(limit):
+            await FallingEdge(self.dut.i_clk)
+            if self.errors:
+                break
+            if self.idle():
+                await self.cycles(20)
+                if self.idle():
+                    break
+        assert not self.errors, f"{len(self.errors)} errors, first: {self.errors[0]}"
+        assert self.idle(), "requests still open at the end of the test"
+        for r, lane in enumerate(self.lanes):
+            for name, pending in (("records", lane.exp_recs), ("airtime", lane.exp_airtime)):
+                assert not pending, f"lane {r}: {len(pending)} {name} never seen"
+
+
+# ============================================================================
+# Stimulus helpers
+# ============================================================================
+
+
+def fill(bench, index, count, length=(60, 1600), retries=0, ssn=0, win=2, classes=None,
+         expired=0, age=0):
+    """Queue `retries` retry frames then `count` new frames."""
+    queue = bench.queue(index)
+    queue.win = win
+    queue.ssn = ssn
+    queue.next_sn = (ssn + retries) % SN_MOD
+    rng = bench.rng
+    for n in range(retries + count):
+        cls = rng.choice(classes) if classes else CLASS_DATA
+        frame = bench.frame(rng.randint(*length), cls=cls, age=age,
+                            sn=(ssn + n) % SN_MOD if n < retries else 0,
+                            retry_count=1 if n < retries else 0, expired=n < expired)
+        (queue.retries if n < retries else queue.fresh).append(frame)
+    return queue
+
+
+def random_scene(bench, stations_per_radio=4, requests=30):
+    rng = bench.rng
+    for ac in range(N_AC):
+        bench.ac_cfg[ac]["lifetime"] = rng.choice([0, 50, 200])
+        bench.ac_cfg[ac]["txop_limit"] = rng.choice([3000, 8000, TXOP_MAX])
+    for r in range(N_RADIO):
+        for n in range(stations_per_radio):
+            bench.station(r, r * 64 + n, max_bytes=rng.choice([4000, 20000, 65535, 1 << 20]),
+                          max_mpdus=rng.choice([0, 3, 16, 64, 1024, 2000]),
+                          rate=rng.choice([100, 1000, 4000, 30000]))
+    for r in range(N_RADIO):
+        for _ in range(requests):
+            ac = rng.randrange(N_AC)
+            for _ in range(rng.choice([0, 1, 1, 1, 2, 3])):
+                sta = r * 64 + rng.randrange(stations_per_radio)
+                tid = rng.choice([t for t in range(8) if tid_to_ac(t) == ac])
+                index = sta << 3 | tid
+                queue = bench.queue(index)
+                if not queue.retries and not queue.fresh and rng.random() < 0.9:
+                    retries = rng.choice([0, 0, 2, 6])
+                    win = rng.choice([0, 1, 2])
+                    fill(bench, index, rng.randint(0, 40), retries=retries,
+                         ssn=rng.randrange(SN_MOD), win=win,
+                         classes=[CLASS_DATA] * 6 + [CLASS_MGMT, CLASS_EAPOL],
+                         expired=rng.choice([0, 0, 0, 1, 3, 5]), age=rng.choice([0, 0, 100]))
+                    ahead = rng.choice([0, 0, 0, WIN_SIZE[win] - 10, WIN_SIZE[win]])
+                    queue.next_sn = (queue.next_sn + ahead) % SN_MOD
+                queue.refuse = rng.random() < 0.08
+                deficit = rng.choice([-5000, 0, 1 << 18, 1 << 20, 1 << 22, 1 << 30])
+                bench.candidate(r, ac, sta, tid, deficit)
+            bench.request(r, ac, rng.choice([600, 3000, 8000, 30000, TXOP_MAX]))
+
+
+# ============================================================================
+# Tests
+# ============================================================================
+
+
+@cocotb.test()
+async def test_directed(dut):
+    """Each stop rule and each empty-batch reason on lane 0."""
+    bench = Bench(dut, seed=1)
+    for sta in range(10, 32):
+        bench.station(0, sta)
+    bench.station(0, 10, max_bytes=5 * 1004)
+    bench.station(0, 11, max_mpdus=3)
+    bench.station(0, 16, max_mpdus=0)
+    bench.station(0, 27, max_bytes=1004)
+    bench.ac_cfg[1]["lifetime"] = 100
+    bench.ac_cfg[3]["lifetime"] = 100
+    await bench.start()
+
+    def case(sta, ac=1, txop=TXOP_MAX, deficit=1 << 30, tid=0, extra=()):
+        for station in (sta, *extra):
+            bench.candidate(0, ac, station, tid, deficit)
+        bench.request(0, ac, txop)
+
+    async def check(wanted):
+        await bench.drain()
+        got = bench.lanes[0].summary
+        bench.lanes[0].summary = []
+        assert got == wanted, f"got {got}, expected {wanted}"
+
+    # Byte limit met exactly, MPDU limit, window room with SN wrap, head over the TXOP,
+    # closed window, deficit budget after two retries, MPDU limit of zero,
+    # head frame that meets the byte limit exactly
+    fill(bench, 10 << 3, 20, length=(1000, 1000))
+    case(10)
+    fill(bench, 11 << 3, 20, length=(100, 100))
+    case(11)
+    fill(bench, 12 << 3, 100, length=(100, 100), ssn=4090, win=0)
+    case(12)
+    fill(bench, 13 << 3, 5, length=(11000, 11000))
+    case(13, txop=600)
+    fill(bench, 14 << 3, 5, ssn=100, win=0).next_sn = 164
+    case(14)
+    fill(bench, 15 << 3, 30, length=(500, 500), retries=2, ssn=4094)
+    case(15, deficit=900 << 8)
+    fill(bench, 16 << 3, 4)
+    case(16)
+    fill(bench, 27 << 3, 4, length=(1000, 1000))
+    case(27)
+    await check([(0, 5), (0, 3), (0, 64), (2, 0), (4, 0), (0, 7), (0, 1), (0, 1)])
+
+    # Expired heads skipped, an all-expired queue then another station, an
+    # expired frame after the first MPDU, a management head that never expires
+    fill(bench, 17 << 3, 6, expired=2)
+    case(17)
+    fill(bench, 18 << 3, 6, expired=5)
+    fill(bench, 19 << 3, 3)
+    case(18, extra=(19,))
+    fill(bench, 20 << 3, 3).fresh[1].expired = True
+    case(20)
+    fill(bench, 21 << 3, 3, age=500).fresh[0].cls = CLASS_MGMT
+    case(21)
+    await check([(0, 4), (0, 3), (0, 1), (0, 1)])
+
+    # No candidate, expired heads only, a refused open, an empty queue
+    bench.request(0, 2, TXOP_MAX)
+    fill(bench, 22 << 3 | 6, 2, expired=2)
+    case(22, ac=3, tid=6)
+    await check([(RSN_NO_STATION, 0), (RSN_EXPIRED, 0)])
+
+    # The reason follows the last queue opened: a refused open leaves it, an
+    # empty queue clears it
+    fill(bench, 28 << 3 | 6, 2, expired=2)
+    fill(bench, 29 << 3 | 6, 2)
+    bench.queue(29 << 3 | 6).refuse = True
+    case(28, ac=3, tid=6, extra=(29,))
+    await check([(RSN_EXPIRED, 0)])
+    fill(bench, 30 << 3 | 6, 1, expired=1)
+    case(30, ac=3, tid=6, extra=(31,))
+    await check([(RSN_NO_STATION, 0)])
+    bench.queue(23 << 3).refuse = True
+    fill(bench, 23 << 3, 4)
+    fill(bench, 24 << 3, 4)
+    case(23, extra=(24,))
+    case(25, extra=(26,))
+    fill(bench, 26 << 3, 2)
+    await check([(0, 4), (0, 2)])
+
+    # Block disabled, then every try refused
+    bench.enable = 0
+    bench.request(0, 1, TXOP_MAX)
+    await check([(RSN_DISABLED, 0)])
+    bench.enable = 1
+    for _ in range(MAX_TRIES + 1):
+        bench.candidate(0, 1, 23, 0)
+    bench.request(0, 1, TXOP_MAX)
+    await check([(RSN_NO_STATION, 0)])
+    assert len(bench.cands[0][1]) == 1
+
+
+@cocotb.test()
+async def test_random(dut):
+    """Three lanes, random queues and limits, backpressure on every port."""
+    bench = Bench(dut, seed=2, ready=0.7, beat_rate=0.8, request_gap=(0, 30))
+    random_scene(bench, requests=150)
+    await bench.start()
+    await bench.drain()
+    outcomes = {}
+    for lane in bench.lanes:
+        for reason, mpdus in lane.summary:
+            key = (reason, min(mpdus, 2))
+            outcomes[key] = outcomes.get(key, 0) + 1
+    dut._log.info(f"outcomes by reason and MPDU count (2 for two or more): "
+                  f"{sorted(outcomes.items())}")
+    assert sum(outcomes.values()) == N_RADIO * 150
+
+
+@cocotb.test()
+async def test_throughput(dut):
+    """First MPDU latency and MPDU rate with all three lanes busy."""
+    bench = Bench(dut, seed=3)
+    sizes = [1, 2, 7, 64, 300, 1024]
+    for r in range(N_RADIO):
+        for n, size in enumerate(sizes):
+            sta = r * 64 + n
+            bench.station(r, sta, max_bytes=(1 << 24) - 1, max_mpdus=size, rate=65535)
+            fill(bench, sta << 3 | 0, size, length=(60, 300), win=2)
+            bench.candidate(r, 1, sta, 0)
+            bench.request(r, 1, TXOP_MAX)
+    await bench.start()
+    await bench.drain()
+    for r, lane in enumerate(bench.lanes):
+        worst = max(lane.latencies)
+        mpdus = sum(count for count, _ in lane.rates)
+        cycles = sum(span for _, span in lane.rates)
+        dut._log.info(f"lane {r}: first MPDU within {worst} cycles, "
+                      f"{mpdus} MPDUs in {cycles} cycles")
+        assert len(lane.latencies) == len(sizes)
+        assert worst <= FIRST_MPDU_CYCLES, f"lane {r} first MPDU after {worst} cycles"
+        for count, span in lane.rates:
+            assert count / span >= MIN_RATE, f"lane {r}: {count} MPDUs in {span} cycles"
+
+
+@cocotb.test()
+async def test_sweep(dut):
+    """Expired prefixes released and overdue frames marked by the aging sweep."""
+    bench = Bench(dut, seed=4, ready=0.8, sweep=True)
+    bench.ac_cfg[1]["lifetime"] = 100
+    bench.ac_cfg[0]["lifetime"] = 0
+    await bench.start()
+    fill(bench, 1 << 3 | 0, 10, age=200, expired=0)
+    queue = fill(bench, 1 << 3 | 3, 8, age=200)
+    queue.fresh[0].cls = CLASS_EAPOL
+    queue.fresh[2].expired = True
+    fill(bench, 2 << 3 | 0, 80, age=300, length=(60, 60))
+    queue = fill(bench, 2 << 3 | 3, 6, age=20, retries=2, expired=1)
+    queue.fresh[3].ts = (bench.now_tu - 500) & 0xFFFF
+    fill(bench, 3 << 3 | 1, 5, age=500)
+    for _ in range(20000):
+        await bench.cycles(1)
+        if bench.errors or bench.sweep_visits >= 40:
+            break
+    assert not bench.errors, f"{len(bench.errors)} errors, first: {bench.errors[0]}"
+    assert bench.sweep_visits >= 40, f"only {bench.sweep_visits} sweep visits"
+    dut._log.info(f"{bench.sweep_visits} visits, {bench.sweep_frames} frames released, "
+                  f"{bench.marks} marks")
+    assert bench.queue(1 << 3 | 0).fresh == []
+    assert len(bench.queue(1 << 3 | 3).fresh) == 8
+    assert len(bench.queue(2 << 3 | 0).fresh) == 16
+    assert bench.sweep_frames == 10 + 64 + 1
+    assert bench.marks == 6 + 16 + 1
+
+
+@cocotb.test()
+async def test_reset(dut):
+    """Reset in mid-traffic, then requests held from the first cycle after it."""
+    bench = Bench(dut, seed=5, ready=0.8, request_gap=(0, 10))
+    random_scene(bench, requests=20)
+    await bench.start()
+    await bench.cycles(700)
+    assert not bench.errors, f"{len(bench.errors)} errors, first: {bench.errors[0]}"
+    bench.in_reset = True
+    await bench.cycles(2)
+    for r in range(N_RADIO):
+        bench.requests[r].clear()
+        for ac in range(N_AC):
+            bench.cands[r][ac].clear()
+    bench.queues.clear()
+    bench.clear()
+    bench.in_reset = False
+
+    # The station table is clear, so these find no candidate
+    bench.go = True
+    for r in range(N_RADIO):
+        bench.request(r, 1, TXOP_MAX)
+    await bench.drain()
+    assert [lane.summary[-1] for lane in bench.lanes] == [(RSN_NO_STATION, 0)] * N_RADIO
+
+    for sta, (max_bytes, max_mpdus) in bench.limits.items():
+        bench.sta_writes.append(STA_WR.pack(sta=sta, enable=1, radios=7, max_bytes=max_bytes,
+                                            max_mpdus=max_mpdus))
+    await bench.cycles(len(bench.sta_writes) + 2)
+    for r in range(N_RADIO):
+        sta = r * 64
+        fill(bench, sta << 3 | 0, 5)
+        bench.candidate(r, 1, sta, 0)
+        bench.request(r, 1, TXOP_MAX)
+    await bench.drain()
+    assert [lane.batches_done for lane in bench.lanes] == [2] * N_RADIO
