@@ -313,7 +313,7 @@ The empty-batch reasons are listed below.
        station's byte limit
    * - 3
      - ``EXPIRED``
-     - The last queue tried held only expired frames at its head
+     - The last queue opened held only expired frames at its head
    * - 4
      - ``WINDOW``
      - The head frame of the chosen queue lies outside the BlockAck window
@@ -477,7 +477,10 @@ radio holds one request at a time, because ``o_req_ready`` stays low from the
 request to the last beat of its batch. For a request on radio ``r`` with AC
 ``a`` and TXOP time left ``X``, the block takes the scheduler's candidate station
 for ``(r, a)`` (section 7) and one of its two TIDs of AC ``a``, and builds the
-batch from that queue as follows.
+batch from that queue as follows. A candidate whose queue cannot be opened
+(another radio holds it) or holds only expired head frames is passed over for
+the next one, up to 8 candidates per request. After that, or when the
+scheduler has no candidate left, the batch is empty.
 
 1. ``T1 = min(X, TXOP_LIMIT[a])`` and ``T2 = min(T1, max(D, 0))``, where ``D`` is
    the station's deficit on ``(r, a)`` in 1/16 us, rounded down (its 8 fraction
