@@ -156,7 +156,11 @@ later with the rate code and its reciprocal. Operations are accepted per lane
 and answered in order. ``OP_BUDGET`` returns
 ``floor(max(span - overhead, 0) * rate / 512)`` bytes, saturated at
 ``2^24 - 1``. ``OP_AIRTIME`` returns ``overhead * 256 + 8 * 2^14 * bytes * recip``
-in ``AIR_W`` units (1/4096 us), rounded to nearest and saturated.
+in ``AIR_W`` units (1/4096 us), rounded to nearest (halves up) and saturated.
+A table read is answered 3 cycles after the request, and a rate update is seen
+by reads issued 10 or more cycles after its transfer. An operation result comes
+7 cycles after its transfer, and ``o_op_ready`` is a round-robin grant that
+depends on ``i_op_valid`` in the same cycle.
 
 2.9 Configuration, delete and counters
 --------------------------------------

@@ -449,7 +449,7 @@ station-TID (queued, outstanding and retry descriptors not yet returned), and
 Admission handles one descriptor per cycle. ``F`` is reduced by one for every
 admitted descriptor that has not yet been written into the buffer, so an
 admitted descriptor always finds a slot. ``F`` can therefore lag the value read
-in ``FREE_BLOCKS`` by up to 8 admitted descriptors, and a testbench that predicts
+in ``FREE_BLOCKS`` by up to 12 admitted descriptors, and a testbench that predicts
 drops near the threshold must allow that range. ``Q`` counts every earlier
 admitted descriptor of the station-TID. A queue of ``n`` descriptors holds at
 most ``ceil(n / 4) + 3`` blocks, and the blocks of released descriptors are free
