@@ -230,6 +230,10 @@ completion record on the egress port, laid out as follows.
      - ``cookie``
      - From the descriptor
 
+``sn`` is zero when ``sn_valid`` is clear. ``retry`` saturates at 15. For
+``RETRY_LIMIT`` it includes the last failed transmission, and for ``OK`` it
+counts the failures before the acknowledged one.
+
 The status codes are listed below.
 
 .. list-table:: Status codes
@@ -554,9 +558,11 @@ flight on that radio with the same tag. A completion that does not match, or
 whose number of beats disagrees with ``beats``, is drained, sets
 ``IRQ_STATUS.PROTO_ERRr`` and changes nothing else.
 
-A matching completion whose ``ssn`` lies after the last sequence number of the
-batch plus one (``(ssn - last - 1) mod 4096`` in 1 to 2,047) also sets
-``PROTO_ERRr``, and is then processed as a completion with no bitmap beats.
+A matching completion whose ``ssn`` lies after the queue's ``next_sn`` (the
+sequence number after the last new frame sent, ``(ssn - next_sn) mod 4096`` in 1
+to 2,047) also sets ``PROTO_ERRr``, and is then processed as a completion with no
+bitmap beats. A completion may arrive as soon as the last MPDU beat of its batch
+has been transferred.
 
 6.2 Frame results
 -----------------
@@ -590,7 +596,10 @@ number without acknowledgement (status ``RETRY_LIMIT`` or ``EXPIRED``), one
 BlockAckReq request with the new window start is issued after that
 completion or release, on the radio of the queue's last batch. A completion,
 a lane's release of expired head frames and a sweep visit each issue at most
-one.
+one. Each radio holds up to two requests. When both are waiting, a further
+request of a queue is issued after that queue's next completion or release,
+with the window start then in force, so a radio should keep ``i_bar_ready``
+high.
 
 6.5 Airtime
 -----------
