@@ -1,0 +1,122 @@
+# ============================================================================
+# synth.tcl  Synthesis of one top for ASAP7
+# ============================================================================
+#
+# gatesyn tools/synth.tcl OUT_DIR TOP FILELIST SDC PLATFORM_DIR [NAME=VALUE ..]
+#
+# Words of the form NAME=VALUE after the platform are parameters of the top.
+# SYNTH_KEEP names the modules that keep their ports, SYNTH_THREADS the
+# thread count.
+
+lassign $argv out_dir top filelist sdc_file platform_dir
+set parameters [lrange $argv 5 end]
+file mkdir $out_dir
+
+# ============================================================================
+# Libraries
+# ============================================================================
+
+# Slow corner, regular threshold. The standard cells come first because the
+# first library sets the units, and the macros (in ns) come last.
+set lib_dir $platform_dir/lib/NLDM
+foreach group {AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz
+               OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib
+               SIMPLE_RVT_SS_nldm_211120.lib.gz} {
+  read_liberty $lib_dir/asap7sc7p5t_$group
+}
+foreach macro [lsort [glob $lib_dir/fakeram7_*.lib $lib_dir/fakeregfile_*.lib]] {
+  read_liberty $macro
+}
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+
+# ============================================================================
+# Design
+# ============================================================================
+
+set sources {}
+set includes {}
+set list_file [open $filelist]
+foreach line [split [read $list_file] "\n"] {
+  set line [string trim [regsub {//.*|#.*} $line ""]]
+  if {$line eq ""} {
+    continue
+  } elseif {[string match +incdir+* $line]} {
+    lappend includes {*}[lrange [split $line +] 2 end]
+  } else {
+    lappend sources $line
+  }
+}
+close $list_file
+
+set read_args [list -top $top -define AUD_RAM_MACROS]
+foreach dir $includes {
+  lappend read_args -include $dir
+}
+foreach parameter $parameters {
+  lappend read_args -parameter $parameter
+}
+read_rtl {*}$read_args {*}$sources
+
+# Units keep their ports so that the estimate reports each one on its own
+if {[info exists ::env(SYNTH_KEEP)] && $::env(SYNTH_KEEP) ne ""} {
+  set_keep_hierarchy -ports {*}$::env(SYNTH_KEEP)
+}
+link_design $top
+
+read_sdc $sdc_file
+
+# The reset net is left unbuffered until placement, so its fan-out would
+# dominate every estimate. It is timed again in the layout flow.
+if {[llength [get_ports -quiet i_rst_n]]} {
+  set_false_path -from [get_ports i_rst_n]
+}
+
+# ============================================================================
+# Build and reports
+# ============================================================================
+
+if {[info exists ::env(SYNTH_THREADS)]} {
+  set_thread_count $::env(SYNTH_THREADS)
+}
+synthesize
+
+report_results                     > $out_dir/results.rpt
+report_estimate -path_count 4      > $out_dir/estimate.rpt
+report_cell_usage                  > $out_dir/cells.rpt
+report_memories                    > $out_dir/memories.rpt
+report_checks -group_path_count 20 > $out_dir/paths.rpt
+
+# Worst estimated path of each module, and the longest paths overall
+set worst [dict create]
+set longest {}
+set report [open $out_dir/estimate.rpt]
+foreach line [split [read $report] "\n"] {
+  if {[regexp {^Module (\S+):} $line -> module]} {
+    continue
+  }
+  if {[regexp {^Path from (\S+) to (\S+): .* slack (\S+)} $line -> start end slack]} {
+    lappend longest [list $slack $module $start $end]
+    if {![dict exists $worst $module] || $slack < [lindex [dict get $worst $module] 0]} {
+      dict set worst $module [list $slack $module $start $end]
+    }
+  }
+}
+close $report
+
+set summary [open $out_dir/units.rpt w]
+set row "%-16s %10s  %-44s %s"
+puts $summary "Worst path of each module"
+puts $summary [format $row module "slack (ps)" startpoint endpoint]
+foreach entry [lsort -real -index 0 [dict values $worst]] {
+  lassign $entry slack module start end
+  puts $summary [format $row $module [format %.1f $slack] $start $end]
+}
+puts $summary "\nLongest paths"
+puts $summary [format $row module "slack (ps)" startpoint endpoint]
+foreach entry [lrange [lsort -real -index 0 $longest] 0 19] {
+  lassign $entry slack module start end
+  puts $summary [format $row $module [format %.1f $slack] $start $end]
+}
+close $summary
+
+write_netlist $out_dir/$top.v

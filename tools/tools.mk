@@ -1,0 +1,41 @@
+# ============================================================================
+# tools.mk  Commands of the simulator, synthesis, layout and proof tools
+# ============================================================================
+
+TOOLS_DIR    := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
+
+POPPY        ?= poppy
+GATESYN      ?= gatesyn
+LAYPNR       ?= laypnr
+EQCHECK      ?= eqcheck
+
+PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
+
+# Simulation driver used by dv/run_tests.py
+export SIM_DRIVER := $(abspath $(TOOLS_DIR)/sim)
+
+# Structural check of the whole design: no latch, loop, undriven or
+# multiply driven net. The second pass checks the macro mapping of the RAM
+# wrappers, with the macros left as black boxes.
+MACRO_MODELS := dv/macros/asap7_macro_models.sv
+MACRO_NAMES  := $(shell sed -n 's/^module \([a-z0-9_]*\).*/\1/p' $(MACRO_MODELS))
+ELAB_FLAGS   := --top aud_top --rules chip --no-latches
+ELAB_CMD      = $(GATESYN) lint $(ELAB_FLAGS) -f rtl/aud_top.f && \
+	$(GATESYN) lint $(ELAB_FLAGS) -DAUD_RAM_MACROS --ours $(MACRO_MODELS) \
+	$(addprefix --blackbox ,$(MACRO_NAMES)) -f rtl/aud_top.f
+
+# Full-size synthesis at the slow corner with RAMs mapped to macros. A unit
+# can be built alone with SYNTH_TOP=aud_<unit>, from rtl/aud_<unit>.f.
+SYNTH_TOP    ?= aud_top
+SYNTH_DIR    ?= $(BUILD)/synth
+SYNTH_UNITS  := aud_ing aud_buf aud_rcp aud_atf aud_agg aud_bat aud_csr
+SYNTH_KEEP   ?= $(if $(filter aud_top,$(SYNTH_TOP)),$(foreach unit,$(SYNTH_UNITS),$(if \
+	$(wildcard rtl/$(unit).sv),$(unit))))
+SYNTH_CMD     = test -n "$(FLOW_HOME)" && mkdir -p $(SYNTH_DIR) && \
+	{ SYNTH_THREADS=$(JOBS) SYNTH_KEEP="$(SYNTH_KEEP)" \
+	$(GATESYN) $(TOOLS_DIR)/synth.tcl $(SYNTH_DIR) $(SYNTH_TOP) rtl/$(SYNTH_TOP).f \
+	syn/aud_top.sdc $(PLATFORM_DIR) > $(SYNTH_DIR)/synth.log 2>&1 || \
+	{ grep -h ERROR $(SYNTH_DIR)/synth.log; exit 1; }; }
+
+# Whole-design estimate: cells, area, slack and the latest path
+SYNTH_SUMMARY = grep -h 'FLOW-04[0-6]' $(SYNTH_DIR)/synth.log
