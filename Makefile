@@ -1,0 +1,82 @@
+# ============================================================================
+# Makefile  Lint, simulation, structural check and synthesis
+# ============================================================================
+
+include tools/tools.mk
+
+PYTHON    ?= python3
+VERILATOR ?= verilator
+SLANG     ?= slang
+BUILD     ?= build
+JOBS      ?= $(shell nproc)
+
+FILELISTS := $(sort $(wildcard rtl/aud_*.f))
+PRIM_TOPS := aud_ram_sp aud_ram_1r1w aud_fifo
+WAIVERS   := $(wildcard rtl/lint/*.vlt)
+MODELS    := dv/macros/asap7_macro_models.sv
+
+.PHONY: all lint test elab model synth mutants coverage clean
+
+all: lint test elab
+
+# ============================================================================
+# Lint
+# ============================================================================
+
+# Each file list is linted with its own top (every primitive for
+# aud_prims.f), once as simulated and once with RAMs mapped to macros.
+lint:
+	@test -n "$(FILELISTS)" || { echo "lint: no file lists in rtl/"; exit 1; }
+	@status=0; for list in $(FILELISTS); do \
+	  name=$$(basename $$list .f); \
+	  tops=$$name; test $$name != aud_prims || tops="$(PRIM_TOPS)"; \
+	  for top in $$tops; do \
+	    echo "lint $$list $$top"; \
+	    $(VERILATOR) --lint-only --quiet -Wall $(WAIVERS) --top-module $$top -f $$list \
+	      || status=1; \
+	    $(VERILATOR) --lint-only --quiet -Wall $(WAIVERS) --top-module $$top -DAUD_RAM_MACROS \
+	      $(MODELS) -f $$list || status=1; \
+	    $(SLANG) -q --error-limit 20 -Werror --top $$top -f $$list || status=1; \
+	    $(SLANG) -q --error-limit 20 -Werror --top $$top -DAUD_RAM_MACROS $(MODELS) -f $$list \
+	      || status=1; \
+	  done; \
+	done; exit $$status
+
+# ============================================================================
+# Simulation
+# ============================================================================
+
+test:
+	$(PYTHON) dv/run_tests.py -j $(JOBS) --out $(BUILD)/sim
+
+# Line coverage from the same tests on Verilator
+coverage:
+	$(PYTHON) dv/run_tests.py -j $(JOBS) --out $(BUILD)/sim-verilator --simulator verilator --coverage
+	mkdir -p $(BUILD)/coverage/annotated
+	verilator_coverage --write-info $(BUILD)/coverage/coverage.info \
+	  --annotate $(BUILD)/coverage/annotated $$(find $(BUILD)/sim-verilator -name 'results.dat')
+
+# ============================================================================
+# Structural check and synthesis
+# ============================================================================
+
+elab:
+	$(ELAB_CMD)
+
+synth:
+	$(SYNTH_CMD)
+	@$(SYNTH_SUMMARY)
+	@cat $(SYNTH_DIR)/units.rpt
+
+# ============================================================================
+# Protocol models and mutants
+# ============================================================================
+
+model:
+	model/run
+
+mutants:
+	$(PYTHON) dv/mutants/run.py -j $(JOBS)
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,4 @@
+rtl/aud_ram_sp.sv
+rtl/aud_ram_1r1w.sv
+rtl/aud_fifo.sv
+dv/macros/asap7_macro_models.sv

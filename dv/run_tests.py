@@ -1,0 +1,174 @@
+#!/usr/bin/env python3
+# ============================================================================
+# run_tests.py  Regression runner for the cocotb tests
+# ============================================================================
+
+import argparse
+import hashlib
+import json
+import os
+import re
+import signal
+import subprocess
+import sys
+import time
+import xml.etree.ElementTree as ElementTree
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+DV = Path(__file__).resolve().parent
+sys.path.insert(0, str(DV))
+from testlist import TESTS  # noqa: E402
+
+SIM_DRIVER = os.environ.get("SIM_DRIVER", str(DV.parent / "tools" / "sim"))
+
+
+def build_key(test):
+    return (test.top, test.filelists, tuple(sorted(test.params.items())), test.defines)
+
+
+def call(command, cwd, timeout):
+    """Run a command in its own process group; return (exit code, timed out)."""
+    try:
+        process = subprocess.Popen(command, cwd=cwd, start_new_session=True,
+                                   stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    except OSError as error:
+        return 127, False, str(error)
+    try:
+        output, _ = process.communicate(timeout=timeout)
+        return process.returncode, False, output
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        output, _ = process.communicate()
+        return -1, True, output
+
+
+# ============================================================================
+# Build and run
+# ============================================================================
+
+
+def build(group_dir, test, args):
+    command = [SIM_DRIVER, "build", "--simulator", args.simulator, "--dir", str(group_dir),
+               "--top", test.top]
+    command += [word for filelist in test.filelists for word in ("-f", filelist)]
+    command += [f"-G{name}={value}" for name, value in test.params.items()]
+    command += [f"-D{define}" for define in test.defines]
+    if args.coverage:
+        command.append("--coverage")
+    code, timed_out, output = call(command, args.root, args.build_timeout)
+    if code != 0:
+        return "build timed out" if timed_out else f"build failed: {output.strip()}"
+    return None
+
+
+def run(group_dir, test, args):
+    test_dir = group_dir / test.name
+    test_dir.mkdir(parents=True, exist_ok=True)
+    results = test_dir / "results.xml"
+    command = [SIM_DRIVER, "run", "--dir", str(group_dir), "--modules", ",".join(test.modules),
+               "--results", str(results), "--log", str(test_dir / "sim.log"),
+               "--seed", str(test.seed)]
+    if test.random_init:
+        command += ["--random-init", str(test.seed)]
+    command += list(test.plusargs)
+
+    start = time.monotonic()
+    code, timed_out, output = call(command, args.root, test.timeout)
+    elapsed = time.monotonic() - start
+    if timed_out:
+        return "timeout", f"wall time-out after {test.timeout} s", elapsed
+    if not results.exists():
+        return "no_results", f"no results ({output.strip()})", elapsed
+
+    cases = list(ElementTree.parse(results).iter("testcase"))
+    failed = [case.get("name") for case in cases
+              if case.find("failure") is not None or case.find("error") is not None]
+    if not cases:
+        return "no_results", "no cocotb tests ran", elapsed
+    if failed:
+        return "fail", f"{len(failed)} of {len(cases)} failed: {', '.join(failed)}", elapsed
+    if code != 0:
+        return "sim_error", f"simulator error ({output.strip()})", elapsed
+    return "pass", f"{len(cases)} cocotb tests", elapsed
+
+
+# ============================================================================
+# Main
+# ============================================================================
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Run the regression.")
+    parser.add_argument("-k", dest="pattern", help="run tests whose name matches this regex")
+    parser.add_argument("-j", dest="jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--simulator", default="default",
+                        help="default (the event simulator of tools/) or verilator")
+    parser.add_argument("--coverage", action="store_true", help="line coverage (Verilator)")
+    parser.add_argument("--root", type=Path, default=DV.parent, help="source tree")
+    parser.add_argument("--out", type=Path, help="build folder")
+    parser.add_argument("--build-timeout", type=int, default=900)
+    parser.add_argument("--report", type=Path, help="write each test's status as JSON")
+    parser.add_argument("--list", action="store_true")
+    args = parser.parse_args()
+    args.root = args.root.resolve()
+    out = (args.out or args.root / "build" / ("sim" if args.simulator == "default" else
+                                              f"sim-{args.simulator}")).resolve()
+
+    selected = [test for test in TESTS if not args.pattern or re.search(args.pattern, test.name)]
+    if args.list:
+        for test in selected:
+            print(test.name)
+        return 0
+    if not selected:
+        print("0 passed, 0 failed")
+        print("no test selected", file=sys.stderr)
+        return 1
+
+    # One build folder per distinct design, named after its first test
+    groups = {}
+    for test in selected:
+        groups.setdefault(build_key(test), []).append(test)
+    group_dirs = {}
+    for key, members in groups.items():
+        digest = hashlib.sha1(repr(key).encode()).hexdigest()[:6]
+        group_dirs[key] = out / f"{members[0].name}-{digest}"
+
+    # Longest tests start first, by the last run's times where known
+    out.mkdir(parents=True, exist_ok=True)
+    durations_file = out / "durations.json"
+    durations = json.loads(durations_file.read_text()) if durations_file.exists() else {}
+
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        build_errors = dict(zip(groups, pool.map(
+            lambda key: build(group_dirs[key], groups[key][0], args), groups)))
+        runnable = sorted((test for test in selected if build_errors[build_key(test)] is None),
+                          key=lambda test: -durations.get(test.name, test.timeout))
+        outcomes = dict(zip((test.name for test in runnable), pool.map(
+            lambda test: run(group_dirs[build_key(test)], test, args), runnable)))
+
+    counts = {"pass": 0, "fail": 0, "known_pass": 0, "known_fail": 0}
+    statuses = {}
+    for test in selected:
+        error = build_errors[build_key(test)]
+        status, detail, elapsed = ("build_error", error, 0.0) if error else outcomes[test.name]
+        statuses[test.name] = status
+        passed = status == "pass"
+        known = bool(test.known_issue)
+        counts[("known_" if known else "") + ("pass" if passed else "fail")] += 1
+        note = f"  [known issue: {test.known_issue}]" if known else ""
+        print(f"{'PASS' if passed else 'FAIL'}  {test.name:<32} {elapsed:7.1f} s  {detail}{note}")
+        if not passed:
+            print(f"      {group_dirs[build_key(test)] / test.name}")
+
+    durations.update({name: round(outcome[2], 1) for name, outcome in outcomes.items()})
+    durations_file.write_text(json.dumps(durations, indent=2))
+    if args.report:
+        args.report.write_text(json.dumps(statuses, indent=2))
+    print(f"known issues: {counts['known_fail']} failed, {counts['known_pass']} passed")
+    print(f"{counts['pass']} passed, {counts['fail']} failed")
+    return 1 if counts["fail"] else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

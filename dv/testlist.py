@@ -1,0 +1,145 @@
+# ============================================================================
+# testlist.py  Registry of simulation tests
+# ============================================================================
+
+from dataclasses import dataclass, field
+
+
+# File lists name paths from the repository root, and modules are dotted
+# paths below dv/. A test with a known_issue reason runs and is reported, but
+# its failure does not fail the regression.
+@dataclass(frozen=True)
+class Test:
+    name: str
+    top: str
+    filelists: tuple
+    modules: tuple
+    params: dict = field(default_factory=dict)
+    defines: tuple = ()
+    plusargs: tuple = ()
+    seed: int = 1
+    random_init: bool = False
+    timeout: int = 300
+    known_issue: str = ""
+
+
+PRIMS = ("rtl/aud_prims.f",)
+PRIMS_MACROS = ("dv/macros/prims_macros.f",)
+
+TESTS = [
+    # ========================================================================
+    # Primitives
+    # ========================================================================
+    Test("fifo_d4", "aud_fifo", PRIMS, ("unit.prims.test_aud_fifo",),
+         params={"DEPTH": 4, "WIDTH": 8}),
+    Test("fifo_d1", "aud_fifo", PRIMS, ("unit.prims.test_aud_fifo",),
+         params={"DEPTH": 1, "WIDTH": 8}, seed=2),
+    Test("fifo_d5", "aud_fifo", PRIMS, ("unit.prims.test_aud_fifo",),
+         params={"DEPTH": 5, "WIDTH": 16}, seed=3, random_init=True),
+    Test("ram_sp_flops", "aud_ram_sp", PRIMS, ("unit.prims.test_aud_ram",),
+         params={"DEPTH": 100, "WIDTH": 12}),
+    Test("ram_sp_macros", "aud_ram_sp", PRIMS_MACROS, ("unit.prims.test_aud_ram",),
+         params={"DEPTH": 5000, "WIDTH": 70}, defines=("AUD_RAM_MACROS",), seed=2),
+    Test("ram_1r1w_flops", "aud_ram_1r1w", PRIMS, ("unit.prims.test_aud_ram",),
+         params={"DEPTH": 64, "WIDTH": 40}, seed=3),
+    Test("ram_1r1w_macros", "aud_ram_1r1w", PRIMS_MACROS, ("unit.prims.test_aud_ram",),
+         params={"DEPTH": 300, "WIDTH": 70}, defines=("AUD_RAM_MACROS",), seed=4),
+    Test("ram_1r1w_random_init", "aud_ram_1r1w", PRIMS, ("unit.prims.test_aud_ram",),
+         params={"DEPTH": 32, "WIDTH": 8}, defines=("AUD_RAM_RANDOM_INIT",), seed=5,
+         random_init=True),
+]
+
+# ============================================================================
+# Register unit
+# ============================================================================
+TESTS += [
+    Test("csr_regs", "aud_csr", ("rtl/aud_csr.f",), ("unit.csr.test_aud_csr",), timeout=600),
+]
+
+# ============================================================================
+# Reciprocal and airtime arithmetic
+# ============================================================================
+TESTS += [
+    Test("rcp_recip_exhaustive", "aud_rcp_recip", ("rtl/aud_rcp.f",),
+         ("unit.rcp.test_aud_rcp_recip",), params={"USER_W": 16}),
+    Test("rcp_unit", "aud_rcp", ("rtl/aud_rcp.f",), ("unit.rcp.test_aud_rcp",)),
+    Test("rcp_unit_random_init", "aud_rcp", ("rtl/aud_rcp.f",), ("unit.rcp.test_aud_rcp",),
+         seed=2, random_init=True),
+]
+
+TESTS += [
+    # ========================================================================
+    # BlockAck tracker
+    # ========================================================================
+    Test("bat_unit", "aud_bat", ("rtl/aud_bat.f",), ("unit.bat.test_aud_bat",)),
+    Test("bat_unit_random_init", "aud_bat", ("rtl/aud_bat.f",), ("unit.bat.test_aud_bat",),
+         seed=2, defines=("AUD_RAM_RANDOM_INIT",), random_init=True),
+]
+
+TESTS += [
+    # ========================================================================
+    # Airtime scheduler
+    # ========================================================================
+    Test("atf_unit", "aud_atf", ("rtl/aud_atf.f",), ("unit.atf.test_aud_atf",), timeout=600),
+    Test("atf_unit_random_init", "aud_atf", ("rtl/aud_atf.f",), ("unit.atf.test_aud_atf",),
+         seed=2, random_init=True, timeout=600),
+    Test("atf_fairness", "aud_atf", ("rtl/aud_atf.f",), ("unit.atf.test_aud_atf_fair",),
+         timeout=600),
+]
+
+TESTS += [
+    # ========================================================================
+    # A-MPDU builder
+    # ========================================================================
+    Test("agg_unit", "aud_agg", ("rtl/aud_agg.f",), ("unit.agg.test_aud_agg",), timeout=600),
+    Test("agg_unit_random_init", "aud_agg", ("rtl/aud_agg.f",), ("unit.agg.test_aud_agg",),
+         seed=2, random_init=True, timeout=600),
+]
+
+# ============================================================================
+# Admission
+# ============================================================================
+TESTS += [
+    Test("ing_unit", "aud_ing", ("rtl/aud_ing.f",), ("unit.ing.test_aud_ing",)),
+    Test("ing_unit_random_init", "aud_ing", ("rtl/aud_ing.f",), ("unit.ing.test_aud_ing",),
+         seed=2, random_init=True),
+]
+
+TESTS += [
+    # ========================================================================
+    # Descriptor buffer
+    # ========================================================================
+    Test("buf_unit", "aud_buf", ("rtl/aud_buf.f",), ("unit.buf.test_aud_buf",)),
+    Test("buf_unit_random_init", "aud_buf", ("rtl/aud_buf.f",), ("unit.buf.test_aud_buf",),
+         seed=2, random_init=True),
+    Test("buf_full", "aud_buf", ("rtl/aud_buf.f",), ("unit.buf.test_aud_buf_full",), seed=3),
+]
+
+# ============================================================================
+# Top level
+# ============================================================================
+
+TOP = ("dv/top/tb_aud_top.f",)
+
+
+def top_test(name, module, seed=1, timeout=600, **options):
+    return Test(name, "tb_aud_top", TOP, (f"top.{module}",), seed=seed, timeout=timeout,
+                **options)
+
+
+TESTS += [
+    top_test("top_smoke", "test_top_smoke"),
+    top_test("top_random", "test_top_random", seed=11, timeout=900),
+    top_test("top_random_seed2", "test_top_random", seed=12, timeout=900, random_init=True),
+    top_test("top_reset", "test_top_reset", seed=21, random_init=True),
+    top_test("top_corners", "test_top_corners", seed=31, timeout=1500),
+    top_test("top_review", "test_top_review", seed=41, timeout=900),
+    top_test("top_target_throughput", "test_top_targets", seed=51, timeout=900,
+             plusargs=("+target=throughput",)),
+    top_test("top_target_batch", "test_top_targets", seed=52, timeout=900,
+             plusargs=("+target=batch",)),
+    top_test("top_target_fairness", "test_top_targets", seed=53, timeout=900,
+             plusargs=("+target=fairness",)),
+    top_test("top_target_airtime", "test_top_targets", seed=54, timeout=900,
+             plusargs=("+target=airtime",)),
+]

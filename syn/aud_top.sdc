@@ -1,0 +1,38 @@
+# ============================================================================
+# aud_top.sdc  Timing constraints for the ASAP7 reference flow
+# ============================================================================
+
+# ASAP7 libraries count time in picoseconds.
+
+# ============================================================================
+# Clock
+# ============================================================================
+
+set clock_period      2083
+set clock_uncertainty   40
+set clock_transition    20
+
+create_clock -name clk -period $clock_period [get_ports i_clk]
+set_clock_uncertainty $clock_uncertainty [get_clocks clk]
+set_clock_transition  $clock_transition  [get_clocks clk]
+
+# ============================================================================
+# Ports
+# ============================================================================
+
+# Every port is registered on both sides of the boundary, so the budgets
+# below leave most of the period to the logic inside.
+set input_delay_max   [expr {0.20 * $clock_period}]
+set input_delay_min   [expr {0.05 * $clock_period}]
+set output_delay_max  [expr {0.20 * $clock_period}]
+set output_delay_min  [expr {0.05 * $clock_period}]
+
+set data_inputs [all_inputs -no_clocks]
+
+set_input_delay  -max $input_delay_max  -clock clk $data_inputs
+set_input_delay  -min $input_delay_min  -clock clk $data_inputs
+set_output_delay -max $output_delay_max -clock clk [all_outputs]
+set_output_delay -min $output_delay_min -clock clk [all_outputs]
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 1.0 [all_outputs]
