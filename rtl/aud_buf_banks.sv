@@ -107,8 +107,8 @@ module aud_buf_banks
   assign o_walk_slot_ready = !enq_slot_hits_walk && wb_room[walk_block[0]][{1'b0, walk_bank}];
   assign o_walk_link_ready = !(i_enq_link_valid && i_enq_link_block[0] == i_walk_link_block[0])
                           && wb_room[i_walk_link_block[0]][LINK_BANK];
-  assign o_mark_ready      = !enq_slot_hits_mark && !walk_hits_mark
-                          && wb_room[mark_block[0]][{1'b0, mark_bank}];
+  assign o_mark_ready      = !i_mark_valid || (!enq_slot_hits_mark && !walk_hits_mark
+                          && wb_room[mark_block[0]][{1'b0, mark_bank}]);
 
   assign walk_slot_push = i_walk_slot_valid && o_walk_slot_ready;
   assign walk_link_push = i_walk_link_valid && o_walk_link_ready;
@@ -206,7 +206,10 @@ module aud_buf_banks
   // Banks
   // ==========================================================================
 
-  logic [N_HALF-1:0][N_BANK-1:0][SLOT_BITS-1:0] ram_rdata;
+  logic [N_HALF-1:0][  N_BANK-1:0][SLOT_BITS-1:0] ram_rdata;
+  logic [N_HALF-1:0]                              ret1_valid_r;
+  logic [N_HALF-1:0][READER_W-1:0]                ret1_id_r;
+  logic [N_HALF-1:0][   ROW_W-1:0]                ret1_row_r;
 
   for (genvar half = 0; half < N_HALF; half++) begin : g_half
     for (genvar bank = 0; bank < N_BANK; bank++) begin : g_bank
@@ -235,7 +238,7 @@ module aud_buf_banks
           .o_data      (wb_data[half][bank][WIDTH-1:0]),
           .o_count     (wb_count[half][bank]),
           .o_old       (wb_old[half][bank]),
-          .i_find_index(read_row[half]),
+          .i_find_index(ret1_row_r[half]),
           .o_hit       (wb_hit[half][bank]),
           .o_hit_data  (wb_hit_data[half][bank][WIDTH-1:0])
       );
@@ -267,12 +270,10 @@ module aud_buf_banks
   // Read return
   // ==========================================================================
 
-  // Pending writes found at the grant are carried beside the read and
-  // replace the RAM data two cycles later.
-  logic [N_HALF-1:0]                              ret1_valid_r;
-  logic [N_HALF-1:0][READER_W-1:0]                ret1_id_r;
-  logic [N_HALF-1:0][  N_BANK-1:0]                ret1_hit_r;
-  logic [N_HALF-1:0][  N_BANK-1:0][SLOT_BITS-1:0] ret1_data_r;
+  // The write buffers are searched one cycle after the grant, and a hit
+  // replaces the RAM data on its return. The search also sees the writes
+  // pushed in the grant cycle. This is harmless because they only touch slots
+  // past the reader's snapshot or slots it has already streamed.
   logic [N_HALF-1:0]                              ret2_valid_r;
   logic [N_HALF-1:0][READER_W-1:0]                ret2_id_r;
   logic [N_HALF-1:0][  N_BANK-1:0]                ret2_hit_r;
@@ -291,11 +292,10 @@ module aud_buf_banks
 
   always_ff @(posedge i_clk) begin
     ret1_id_r   <= read_id;
-    ret1_hit_r  <= wb_hit;
-    ret1_data_r <= wb_hit_data;
+    ret1_row_r  <= read_row;
     ret2_id_r   <= ret1_id_r;
-    ret2_hit_r  <= ret1_hit_r;
-    ret2_data_r <= ret1_data_r;
+    ret2_hit_r  <= wb_hit;
+    ret2_data_r <= wb_hit_data;
   end
 
   always_comb begin

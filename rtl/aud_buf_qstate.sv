@@ -287,8 +287,8 @@ module aud_buf_qstate
   wend_rsp_t               wend_rsp;
   xptr_t                   send_real;
   logic                    last_is_send;
-  logic      [COUNT_W-1:0] backlog_now;
-  logic      [COUNT_W-1:0] backlog_nxt;
+  logic                    empty_before;
+  logic                    empty_after;
   logic      [MPDUN_W-1:0] cm_retries;
   logic      [MPDUN_W-1:0] cm_fresh;
   ptr_t                    cm_last_new;
@@ -394,9 +394,11 @@ module aud_buf_qstate
     endcase
   end
 
-  assign o_alloc     = s2_valid_r && alloc;
-  assign backlog_now = cur.retries + cur.fresh;
-  assign backlog_nxt = nxt.retries + nxt.fresh;
+  assign o_alloc      = s2_valid_r && alloc;
+
+  // Backlog zero tests, without summing the two counts
+  assign empty_before = (cur.retries == '0) && (cur.fresh == '0);
+  assign empty_after  = (nxt.retries == '0) && (nxt.fresh == '0);
 
   // ==========================================================================
   // Write and respond
@@ -420,7 +422,7 @@ module aud_buf_qstate
     end else begin
       s3_slot_wr_r <= s2_valid_r && slot_wr;
       s3_link_wr_r <= s2_valid_r && link_wr;
-      s3_bl_r      <= s2_valid_r && ((backlog_now == '0) != (backlog_nxt == '0));
+      s3_bl_r      <= s2_valid_r && (empty_before != empty_after);
     end
   end
 
@@ -439,7 +441,7 @@ module aud_buf_qstate
     s3_link_block_r <= link_wr_block;
     s3_link_next_r <= i_alloc_block;
     s3_wend_rsp_r <= wend_rsp;
-    s3_bl_nonempty_r <= (backlog_nxt != '0);
+    s3_bl_nonempty_r <= !empty_after;
   end
 
   assign o_slot_wr_valid    = s3_slot_wr_r;

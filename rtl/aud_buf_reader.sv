@@ -61,9 +61,12 @@ module aud_buf_reader
   logic                drop_r;
   logic  [     CW-1:0] count_r;
 
+  logic  [   SLOT_W:0] take_r;
+  logic                more_r;
+  logic  [COUNT_W-1:0] left_after_r;
+  logic                second_left_r;
+
   logic                ret;
-  logic  [COUNT_W-1:0] take;
-  logic  [COUNT_W-1:0] left_after;
   logic                push;
   logic                again;
   logic                active_nxt;
@@ -73,10 +76,8 @@ module aud_buf_reader
   logic  [COUNT_W-1:0] left_nxt;
   logic                issue;
 
-  assign ret = i_ret_valid && !drop_r;
-  assign take = (COUNT_W'(PAST_BLOCK - slot_r) < left_r) ? COUNT_W'(PAST_BLOCK - slot_r) : left_r;
-  assign left_after = left_r - take;
-  assign push = ret && take != '0;
+  assign ret  = i_ret_valid && !drop_r;
+  assign push = ret && take_r != '0;
 
   // Next position after a return: the link, the second run, or the end
   always_comb begin
@@ -87,11 +88,11 @@ module aud_buf_reader
     left_nxt      = left_r;
     again         = 1'b0;
     if (ret) begin
-      left_nxt = left_after;
-      if (left_after != '0) begin
+      left_nxt = left_after_r;
+      if (more_r) begin
         block_nxt = i_ret_link;
         slot_nxt  = '0;
-      end else if (!in_second_r && second_count_r != '0) begin
+      end else if (!in_second_r && second_left_r) begin
         in_second_nxt = 1'b1;
         block_nxt     = second_r.block;
         slot_nxt      = second_r.slot;
@@ -139,6 +140,7 @@ module aud_buf_reader
     if (i_start) begin
       second_r       <= i_second;
       second_count_r <= i_second_count;
+      second_left_r  <= (i_second_count != '0);
       if (i_first_count != '0) begin
         block_r <= i_first.block;
         slot_r  <= i_first.slot;
@@ -152,6 +154,36 @@ module aud_buf_reader
       block_r <= block_nxt;
       slot_r  <= slot_nxt;
       left_r  <= left_nxt;
+    end
+  end
+
+  // Slots taken from the next block read and what is left after it. They
+  // are computed as the position is loaded, to keep the count arithmetic off
+  // the path from a return to the next request.
+  logic [XSLOT_W-1:0] load_slot;
+  logic [COUNT_W-1:0] load_left;
+  logic [XSLOT_W-1:0] load_room;
+  logic [  COUNT_W:0] load_diff;
+  logic               load_more;
+
+  always_comb begin
+    if (i_start) begin
+      load_slot = (i_first_count != '0) ? i_first.slot : i_second.slot;
+      load_left = (i_first_count != '0) ? i_first_count : i_second_count;
+    end else begin
+      load_slot = slot_nxt;
+      load_left = left_nxt;
+    end
+    load_room = PAST_BLOCK - load_slot;
+    load_diff = {1'b0, load_left} - (COUNT_W + 1)'(load_room);
+    load_more = !load_diff[COUNT_W] && (load_diff != '0);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_start || ret) begin
+      take_r       <= load_more ? load_room : load_left[SLOT_W:0];
+      more_r       <= load_more;
+      left_after_r <= load_more ? load_diff[COUNT_W-1:0] : '0;
     end
   end
 
@@ -196,7 +228,7 @@ module aud_buf_reader
       entry_r[tail_r].slots <= i_ret_slots;
       entry_r[tail_r].block <= block_r;
       entry_r[tail_r].first <= slot_r[SLOT_W-1:0];
-      entry_r[tail_r].count <= take[SLOT_W:0];
+      entry_r[tail_r].count <= take_r;
     end
   end
 

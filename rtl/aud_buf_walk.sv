@@ -227,13 +227,14 @@ module aud_buf_walk
   logic               dec_take;
   logic               prefetch;
 
+  // Keep is qualified with valid to hold ready known while the decision
+  // data is undefined.
   assign cursor_room = (cursor_slot_r != PAST_BLOCK) || next_valid_r;
-  assign write_keep = !flush && i_dec.keep;
+  assign write_keep = i_dec_valid && !flush && i_dec.keep;
   assign o_dec_ready  = (state_r == W_RUN) && (decided_r < streamed_r)
                      && (!write_keep || (cursor_room && i_slot_ready));
   assign dec_take = i_dec_valid && o_dec_ready;
-  assign o_slot_valid = (state_r == W_RUN) && i_dec_valid && (decided_r < streamed_r)
-                     && write_keep && cursor_room;
+  assign o_slot_valid = (state_r == W_RUN) && (decided_r < streamed_r) && write_keep && cursor_room;
   assign o_slot_data = i_dec.slot;
   assign o_slot_ptr   = (cursor_slot_r != PAST_BLOCK)
                      ? {cursor_block_r, cursor_slot_r[SLOT_W-1:0]}

@@ -8,6 +8,7 @@ from collections import deque
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, Timer
+from cocotb.types import LogicArray
 
 from unit.buf.buf_model import (
     BEAT_BITS, COMMIT_BITS, INFO_BITS, N_BLOCK, N_CTX, N_QUEUE, QUEUE_W, SEG_OUT_NEW,
@@ -63,6 +64,8 @@ class Enqueuer:
         bench.put("i_enq_valid", int(self.driving is not None))
         if self.driving is not None:
             bench.put("i_enq", pack_enq(*self.driving))
+        else:
+            bench.unknown("i_enq")
 
     def sample(self, ready):
         taken = self.driving is not None and ready
@@ -210,11 +213,15 @@ class Walker:
         if valid:
             queue, mode, _ = self.requests[0]
             bench.put("i_walk", pack_walk(queue, mode))
+        else:
+            bench.unknown("i_walk")
         if self.driving_dec is None and self.decisions and bench.rng.random() < self.dec_rate:
             self.driving_dec = self.decisions.popleft()
         bench.put("i_dec_valid", int(self.driving_dec is not None))
         if self.driving_dec is not None:
             bench.put("i_dec", pack_dec(*self.driving_dec))
+        else:
+            bench.unknown("i_dec")
         ready = self.active is not None and bench.rng.random() < self.ready_rate
         bench.put("i_wbeat_ready", int(ready))
         return ready
@@ -292,6 +299,13 @@ class Bench:
         if self.driven.get(name) != value:
             self.driven[name] = value
             getattr(self.dut, name).value = value
+
+    def unknown(self, name):
+        """Drive X on a data input while its valid is low."""
+        if self.driven.get(name) != "X":
+            self.driven[name] = "X"
+            signal = getattr(self.dut, name)
+            signal.value = LogicArray("X" * len(signal))
 
     def new_slot(self):
         self.cookie += 1
@@ -387,6 +401,9 @@ class Bench:
             index, ptr = sweep.marks[0]
             self.put("i_mark_ptr", ptr)
             self.put("i_mark_slot", marked(sweep.expected[index][1]))
+        else:
+            self.unknown("i_mark_ptr")
+            self.unknown("i_mark_slot")
         wbeat_ready = self.walker.drive()
 
         # Handshakes at the coming edge
