@@ -19,7 +19,10 @@ rtl/aud_rcp_recip.sv
 rtl/aud_rcp_ops.sv
 rtl/aud_rcp.sv
 rtl/aud_atf_pkg.sv
+rtl/aud_atf_twt.sv
 rtl/aud_atf_sta.sv
+rtl/aud_atf_wram.sv
+rtl/aud_atf_decide.sv
 rtl/aud_atf_walk.sv
 rtl/aud_atf_stage.sv
 rtl/aud_atf.sv
