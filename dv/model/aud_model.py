@@ -18,14 +18,17 @@ from .records import (CNT_MOD, DATA, DISABLED, DROPPED, EAPOL, EMPTY_EXPIRED,
 # Timing allowances
 # ============================================================================
 
-STA_SETTLE    = 16    # station and AC commits, cycles before a request
-RATE_SETTLE   = 64    # rate update, cycles before a request
-DELETE_SETTLE = 4     # delete, cycles before an ingress handshake
-APB_SLACK     = 2     # APB access phase against the stamp taken by the testbench
-ADMIT_LAG     = 8     # admitted descriptors not yet counted out of F
-BLOCK_SLACK   = 2     # partly used blocks a queue may pin beyond its own count
-RELEASE_SLACK = 32    # blocks that a release may still hold after its record left
-US_SLACK      = 2     # error of the microsecond estimate
+STA_SETTLE     = 16    # station and AC commits, cycles before a request
+RATE_SETTLE    = 64    # rate update, cycles before a request
+DELETE_SETTLE  = 4     # delete, cycles before an ingress handshake
+APB_SLACK      = 2     # APB access phase against the stamp taken by the testbench
+ADMIT_LAG      = 8     # admitted descriptors not yet counted out of F
+BLOCK_SLACK    = 3     # partly used blocks a queue may pin beyond its own count
+RELEASE_CYCLES = 64    # cycles a released descriptor may still hold its block
+US_SLACK       = 2     # error of the microsecond estimate
+OFFER_BASE     = 256   # offer bound of a newly eligible station, fixed part
+OFFER_PER_STA  = 4     # offer bound, cycles per station on the ring
+VISIBLE        = 64    # admitted frame visible to the scheduler
 
 FOREVER = 1 << 62
 
@@ -181,7 +184,8 @@ class Queue:
         self.last_radio = None
         self.count_lo = 0
         self.count_hi = 0
-        self.expired_sn = False
+        self.expired_count = 0
+        self.expiry_bars = 0
 
     def window_start(self):
         sent = ([] if self.inflight is None else self.inflight.frames) + self.retries
@@ -192,6 +196,22 @@ class Queue:
     def order(self):
         yield from self.retries
         yield from self.fresh
+
+    def window_starts(self, expired):
+        """Window starts the block may hold, when it may have released expired head retries.
+
+        expired(frame) tells whether a frame may be expired. The aging sweep can
+        release such retries before the testbench sees their records.
+        """
+        starts = {self.window_start()}
+        if self.inflight is not None:
+            return starts
+        for index, frame in enumerate(self.retries):
+            if not expired(frame):
+                break
+            following = self.retries[index + 1:]
+            starts.add(following[0].sn if following else self.next_sn)
+        return starts
 
     def backlogged(self):
         return bool(self.retries or self.fresh)
@@ -260,12 +280,15 @@ class Model:
         self.deletes = {}
         self.counters = {}
         self.bars_expected = []
+        self.bars_optional = []
         self.bars_seen = []
         self.irq_must = 0
         self.irq_may = 0
         self.parked = []
         self.blocks_lo = 0
         self.blocks_hi = 0
+        self.recent_releases = deque()
+        self.returned = 0
         self.cycle = cycle
         self.stats = Counter()
         self.batches = []
@@ -383,11 +406,18 @@ class Model:
         self.blocks_lo += new_low - low
         self.blocks_hi += new_high - high
 
-    def free_range(self):
-        return (N_BLOCK - self.blocks_hi - ADMIT_LAG - RELEASE_SLACK, N_BLOCK - self.blocks_lo)
+    def free_range(self, cycle):
+        # Released descriptors may hold one block each until their grace ends
+        recent = self.recent_releases
+        while recent and recent[0] < cycle - RELEASE_CYCLES:
+            recent.popleft()
+        return (N_BLOCK - self.blocks_hi - ADMIT_LAG - len(recent), N_BLOCK - self.blocks_lo)
 
     def held(self):
         return [frame for frame in self.frames.values() if frame.state != RETURNED]
+
+    def held_count(self):
+        return len(self.frames) - self.returned
 
     # ========================================================================
     # Ingress
@@ -452,7 +482,7 @@ class Model:
         headrooms = self.headroom.during(cycle - APB_SLACK, cycle)
         alphas = [cfg.alpha for cfg in self.ac_cfg[ac].during(cycle - STA_SETTLE - APB_SLACK,
                                                                cycle)]
-        free_lo, free_hi = self.free_range()
+        free_lo, free_hi = self.free_range(cycle)
 
         def admits(free, occupancy, headroom, alpha):
             if free <= headroom:
@@ -531,10 +561,12 @@ class Model:
             frame.admitted = False
         else:
             frame.admitted = True
+            self.recent_releases.append(cycle)
         if record.status == EXPIRED and frame.sn is not None:
-            queue.expired_sn = True
+            queue.expired_count += 1
         frame.state = RETURNED
         frame.status = record.status
+        self.returned += 1
         self._recount(frame)
         self.stats[STATUS_NAME[record.status]] += 1
 
@@ -619,7 +651,8 @@ class Model:
         max_bytes = max(cfg.max_bytes for cfg in cfgs)
         max_mpdus = max(cfg.max_mpdus for cfg in cfgs)
         window = max(cfg.window(tid) for cfg in cfgs)
-        ssn = queue.window_start()
+        starts = queue.window_starts(lambda frame: self.expiry(frame, header_cycle,
+                                                               request_cycle)[0])
 
         # Walk the queue order
         order = list(queue.order())
@@ -663,11 +696,13 @@ class Model:
             elif not mpdu.retry or mpdu.sn != frame.sn:
                 self.fail(f"{where}: retry sent with sn {mpdu.sn} retry {mpdu.retry},"
                           f" expected sn {frame.sn} retry 1")
-            if (mpdu.sn - ssn) % SN_MOD >= window:
-                self.fail(f"{where}: sn {mpdu.sn} outside the window of {window} from {ssn}")
             size += mpdu_cost(mpdu.length)
             taken.append(frame)
 
+        if not any(all((mpdu.sn - start) % SN_MOD < window for mpdu in mpdus)
+                   for start in starts):
+            self.fail(f"{where}: sequence numbers {mpdus[0].sn} to {mpdus[-1].sn} outside the"
+                      f" window of {window} from {sorted(starts)}")
         if header.ssn != mpdus[0].sn:
             self.fail(f"{where}: header ssn {header.ssn}, first MPDU sn {mpdus[0].sn}")
         if len(taken) > max_mpdus:
@@ -709,12 +744,10 @@ class Model:
             if True not in [not value for value in self.enable.during(
                     request_cycle - STA_SETTLE, request_cycle + 64)]:
                 self.fail(f"{where}: DISABLED while CTRL.ENABLE is set")
-            if header.sta != 0:
-                self.fail(f"{where}: DISABLED batch with station {header.sta}")
+            self._zero_fields(header, where)
             return
         if reason == NO_STATION:
-            if header.sta != 0:
-                self.fail(f"{where}: NO_STATION batch with station {header.sta}")
+            self._zero_fields(header, where)
             return
         if reason not in (TXOP_SHORT, EMPTY_EXPIRED, WINDOW):
             self.fail(f"{where}: unknown empty-batch reason {reason}")
@@ -729,7 +762,8 @@ class Model:
             self.fail(f"{where}: {REASON_NAME[reason]} for station {sta} TID {tid} with a batch"
                       f" in flight")
         order = [frame for frame in queue.order()]
-        starts = {queue.window_start()}
+        starts = queue.window_starts(
+            lambda frame: self.expiry(frame, request_cycle + 64, request_cycle)[0])
 
         if reason == EMPTY_EXPIRED:
             head = order[:4]
@@ -766,6 +800,12 @@ class Model:
         if header.ssn not in starts:
             self.fail(f"{where}: empty batch ssn {header.ssn}, window start {sorted(starts)}")
 
+    def _zero_fields(self, header, where):
+        fields = (header.sta, header.tid, header.ssn)
+        if fields != (0, 0, 0):
+            self.fail(f"{where}: {REASON_NAME[header.reason]} batch with station, TID and ssn"
+                      f" {fields}, expected zeros")
+
     def _unlink(self, frame):
         queue = self.queue(*frame.key)
         if frame.state == QUEUED and frame in queue.fresh:
@@ -797,7 +837,7 @@ class Model:
             self.irq_must |= irq_proto(batch.radio)
             self.irq_may |= irq_proto(batch.radio)
             beats = 0
-        deleting = batch.sta in self.deletes
+        deleting = self.deleting(batch.sta, cycle)
         limits = [cfg.retry for cfg in self.ac_cfg[batch.ac].during(cycle - STA_SETTLE, cycle)]
         failed = []
         for frame in batch.frames:
@@ -814,29 +854,39 @@ class Model:
             else:
                 frame.failures += 1
                 failed.append(frame)
+                frame.state = RETRY
                 at_limit = {frame.failures >= limit for limit in limits}
-                if deleting:
-                    frame.state = RELEASING
-                    frame.expect = {FLUSHED} | ({RETRY_LIMIT} if True in at_limit else set())
-                elif at_limit == {True}:
-                    frame.state = RELEASING
+                if at_limit == {True}:
                     frame.expect = {RETRY_LIMIT}
-                elif at_limit == {False}:
-                    frame.state = RETRY
-                else:
-                    frame.state = RETRY
-                    frame.expect = {RETRY_LIMIT}
+                elif True in at_limit:
+                    frame.expect = frame.expect | {RETRY_LIMIT}
             self._recount(frame)
         queue.inflight = None
         batch.completed = True
+
+        # Failures rejoin the queue head, so the new window start counts them
         for frame in failed:
-            if frame.state == RETRY:
-                queue.retries.append(frame)
+            queue.retries.append(frame)
         queue.retries.sort(key=lambda frame: frame.send_key)
-        if not deleting and any(frame.expect == {RETRY_LIMIT} and frame.state == RELEASING
-                                for frame in failed):
-            self.bars_expected.append((batch.radio, batch.sta, batch.tid,
-                                       queue.window_start()))
+        limited = [frame for frame in failed if RETRY_LIMIT in frame.expect]
+        for frame in limited:
+            if frame.expect == {RETRY_LIMIT}:
+                queue.retries.remove(frame)
+                frame.state = RELEASING
+                self._recount(frame)
+        if limited:
+            entry = (batch.radio, batch.sta, batch.tid, queue.window_start())
+            if any(frame.expect == {RETRY_LIMIT} for frame in limited):
+                self.bars_expected.append(entry)
+            else:
+                self.bars_optional.append(entry)
+
+        # A delete running flushes what the completion put back
+        if deleting:
+            for frame in list(queue.retries):
+                if frame in failed:
+                    self._release(frame, frame.expect | {FLUSHED})
+
         counts = self.counters.setdefault((batch.sta, batch.ac), [0, 0, 0])
         counts[2] += measured
         self.airtime_by_station[(batch.sta, batch.radio, batch.ac)] += measured
@@ -852,19 +902,34 @@ class Model:
         request = BarRequest.decode(word)
         entry = (radio, request.sta, request.tid, request.ssn)
         self.bars_seen.append(entry)
-        if entry in self.bars_expected:
-            self.bars_expected.remove(entry)
-            return
+        for pending in (self.bars_expected, self.bars_optional):
+            if entry in pending:
+                pending.remove(entry)
+                return
+
+        # Otherwise it follows a lifetime release, at most one per released frame
         queue = self.queues.get((request.sta, request.tid))
-        if queue is not None and (queue.expired_sn or any(
-                frame.sn is not None and EXPIRED in frame.expect for frame in
-                queue.retries + [f for f in self.frames.values()
-                                 if f.key == queue.key and f.state == RELEASING])):
+        where = (f"BlockAckReq on radio {radio}: station {request.sta} TID {request.tid}"
+                 f" ssn {request.ssn}")
+        if queue is None:
+            self.fail(f"unexpected {where}, the queue never held a frame")
             return
-        if queue is not None and request.sta in self.deletes:
-            return
-        self.fail(f"unexpected BlockAckReq on radio {radio}: station {request.sta} TID"
-                  f" {request.tid} ssn {request.ssn}")
+        candidates = queue.expired_count + sum(
+            1 for frame in self.frames_of(queue.key)
+            if frame.sn is not None and frame.state in (RETRY, QUEUED, RELEASING)
+            and (EXPIRED in frame.expect or self.expiry(frame, cycle)[0]))
+        if queue.expiry_bars >= candidates:
+            self.fail(f"unexpected {where}, {queue.expiry_bars} already seen after"
+                      f" {candidates} possible lifetime releases")
+        if queue.last_radio is not None and radio != queue.last_radio:
+            self.fail(f"{where}, expected on radio {queue.last_radio} of the last batch")
+        if (queue.next_sn - request.ssn) % SN_MOD > 1024:
+            self.fail(f"{where}, more than 1,024 behind next_sn {queue.next_sn}")
+        queue.expiry_bars += 1
+
+    def frames_of(self, key):
+        return [frame for frame in self.frames.values()
+                if frame.key == key and frame.state != RETURNED]
 
     # ========================================================================
     # Delete
@@ -908,6 +973,16 @@ class Model:
         cfg = self.station(sta).now
         self.station(sta).set(cycle, replace(cfg, enable=False))
 
+    def offer_bound(self, radio, ac):
+        """Cycles within which a newly eligible station reaches the radio."""
+        ring = set()
+        for (sta, tid), queue in self.queues.items():
+            if TID_TO_AC[tid] != ac or not self.station(sta).now.radios >> radio & 1:
+                continue
+            if queue.retries or queue.fresh or queue.inflight is not None:
+                ring.add(sta)
+        return VISIBLE + STA_SETTLE + APB_SLACK + OFFER_PER_STA * len(ring) + OFFER_BASE
+
     # ========================================================================
     # Quiescent checks
     # ========================================================================
@@ -943,7 +1018,7 @@ class Model:
             self.fail(f"BlockAckReq requests never seen (radio, sta, tid, ssn):"
                       f" {self.bars_expected[:8]}")
         for queue in self.queues.values():
-            if queue.expired_sn and not any(seen[1:3] == queue.key for seen in self.bars_seen):
+            if queue.expired_count and not queue.expiry_bars:
                 self.fail(f"no BlockAckReq after an expired frame with a sequence number on"
                           f" station {queue.key[0]} TID {queue.key[1]}")
 

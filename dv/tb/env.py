@@ -8,7 +8,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
 from cocotbext.apb import Apb4Bus, ApbMaster
 from cocotbext.axi import (AxiStreamBus, AxiStreamFrame, AxiStreamMonitor, AxiStreamSink,
                            AxiStreamSource)
@@ -129,7 +129,7 @@ class Env:
     # Reset
     # ========================================================================
 
-    async def reset(self, cycles=8, check_outputs=True, wait_init=True):
+    async def reset(self, cycles=8, check_outputs=True, wait_init=True, release=True):
         dut = self.dut
         for radio in self.radios:
             radio.abandon()
@@ -137,13 +137,16 @@ class Env:
         self.rate_source.clear()
         await FallingEdge(dut.clk)
         dut.rst_n.value = 0
-        for index in range(cycles):
+        for _ in range(cycles):
             await RisingEdge(dut.clk)
-            # The reset is synchronous, so the outputs settle after the first edge in reset
-            if check_outputs and index > 0:
+            await ReadOnly()
+            if check_outputs:
                 self.check_quiet_outputs(valid=True, ready=True, where="in reset")
         await FallingEdge(dut.clk)
+        if not release:
+            return
         dut.rst_n.value = 1
+        self.release_cycle = self.cycle + 1
         self.model.reset(self.cycle)
         self.staged = {}
         self.touched = set()
@@ -191,7 +194,14 @@ class Env:
         self.init_cycles = self.cycle - start
         self.model.irq_must |= IRQ_INIT_DONE
         self.model.irq_may |= IRQ_INIT_DONE
+        before = self.cycle
         now = await self.read(regs.NOW_US)
+        after = self.cycle
+        if self.model.tick_div.now == 480:
+            low = (before - self.release_cycle) // 480
+            high = (after - self.release_cycle) // 480 + 1
+            assert low <= now <= high, f"NOW_US {now} {after - self.release_cycle} cycles" \
+                                       f" after reset, expected {low} to {high}"
         self.model.calibrate(self.cycle, now)
 
     # ========================================================================
@@ -335,12 +345,13 @@ class Env:
         start = self.cycle
         await self.ingress_idle()
         while True:
-            held = [frame for frame in self.model.frames.values() if frame.state != "returned"]
+            held = self.model.held_count()
             if not held and all(radio.idle() for radio in self.radios):
                 break
             if self.cycle - start > limit:
-                raise AssertionError(f"{len(held)} descriptors still held {limit} cycles into"
-                                     f" the drain, first {held[:4]}")
+                first = self.model.held()[:4]
+                raise AssertionError(f"{held} descriptors still held {limit} cycles into"
+                                     f" the drain, first {first}")
             await self.wait_cycles(200)
         for radio in self.radios:
             await radio.stop()

@@ -2,6 +2,7 @@
 # probe.py  Deficit probe through the byte budget B2
 # ============================================================================
 
+import math
 from fractions import Fraction
 
 from model.aud_model import StationConfig
@@ -14,13 +15,14 @@ TINY = 1
 def deficit_bracket(sizes, next_cost, code, overhead):
     """Deficits D that make B2 stop a batch with these MPDU costs before a frame of next_cost.
 
-    Holds only for a batch of two or more MPDUs stopped by B2 alone.
+    Holds only for a batch of two or more MPDUs stopped by B2 alone. B2 uses
+    the deficit rounded down to whole 1/16 us, so the bracket has integer ends.
     Returns (low, high) with low <= D < high.
     """
     total = sum(sizes)
     low = overhead + Fraction(512 * total, code)
     high = overhead + Fraction(512 * (total + next_cost), code)
-    return low, high
+    return math.ceil(low), math.ceil(high)
 
 
 def credit(target):
@@ -43,25 +45,40 @@ async def wait_queued(env, sta, tid, count, limit=20000):
 class Probe:
     """One station whose first batch is cut by its byte limit and second by its deficit.
 
-    The first batch takes the station's credit WEIGHT x QUANTUM as its deficit,
-    which holds when the station joins the ring alone with a deficit of zero.
+    Both TIDs of VI hold the same frames, big ones then tiny ones, so that the
+    station stays eligible with a positive deficit while either TID is in
+    flight and the ring starts no new round between the two batches. The
+    first batch takes the single credit WEIGHT x QUANTUM of a station that
+    joined the ring alone. After it, the byte limit is lifted and the second
+    batch takes the big frames of the other TID, then tiny frames up to B2.
     """
 
     def __init__(self, env, sta, code, big_length, big_count, radio=0, overhead=160,
-                 tiny_bytes=4000):
+                 second_code=None):
         self.env = env
         self.sta = sta
         self.code = code
+        self.second_code = second_code or code
         self.radio = radio
         self.overhead = overhead
         self.big_length = big_length
         self.big_count = big_count
+        self.tiny_count = min(1000, 1024 - big_count)
         self.first_size = big_count * mpdu_cost(big_length)
         self.estimate = overhead + Fraction(512 * self.first_size, code)
-        target = self.estimate + overhead + Fraction(512 * tiny_bytes, code)
-        self.weight, self.quantum = credit(target + 1)
+
+        # Aim B2 of the second batch at the middle of the tiny frames
+        self.aim = overhead + Fraction(512 * (self.first_size
+                                              + self.tiny_count * mpdu_cost(TINY) // 2),
+                                       self.second_code)
+        self.weight, self.quantum = credit(self.estimate + self.aim + 1)
         self.credit = self.weight * self.quantum
-        self.tiny_count = min(1024, 2 * tiny_bytes // mpdu_cost(TINY))
+        self.cfg = StationConfig(enable=True, radios=1 << radio, weight=self.weight,
+                                 max_bytes=self.first_size, max_mpdus=1024, win=(2,) * 8)
+
+    def measured_for_aim(self):
+        """Measured airtime that leaves the aimed deficit after the correction."""
+        return int(self.credit - self.aim)
 
     async def setup(self):
         env = self.env
@@ -69,44 +86,46 @@ class Probe:
             raise AssertionError(f"probe credit {self.credit} above the TXOP field")
         await env.configure_ac(VI, txop=TXOP_MAX, quantum=self.quantum)
         await env.set_overhead(self.radio, self.overhead)
-        await env.configure_station(self.sta, StationConfig(
-            enable=True, radios=1 << self.radio, weight=self.weight,
-            max_bytes=self.first_size, max_mpdus=1024, win=(2,) * 8))
+        await env.configure_station(self.sta, self.cfg)
         await env.set_rate(self.radio, self.sta, self.code)
         await env.rate_source.wait()
         await env.cycles(80)
 
     async def first_batch(self):
         env = self.env
-        # Tiny frames behind the big ones keep the station backlogged
-        for _ in range(self.big_count):
-            env.send(self.sta, 4, self.big_length)
-        for _ in range(self.tiny_count):
-            env.send(self.sta, 4, TINY)
-        await wait_queued(env, self.sta, 4, self.big_count + self.tiny_count)
-        _, _, batch = await env.radios[self.radio].request_batch(VI, TXOP_MAX)
-        assert batch is not None and batch.sta == self.sta and batch.tid == 4, \
-            f"probe station {self.sta} did not get its first batch"
+        for tid in (4, 5):
+            for _ in range(self.big_count):
+                env.send(self.sta, tid, self.big_length)
+            for _ in range(self.tiny_count):
+                env.send(self.sta, tid, TINY)
+        for tid in (4, 5):
+            await wait_queued(env, self.sta, tid, self.big_count + self.tiny_count)
+        _, beats, batch = await env.radios[self.radio].request_batch(VI, TXOP_MAX)
+        assert batch is not None and batch.sta == self.sta, \
+            f"probe station {self.sta} did not get its first batch, reason {beats[0][0] >> 15 & 7}"
         assert len(batch.frames) == self.big_count, \
             f"first batch has {len(batch.frames)} MPDUs, the byte limit allows {self.big_count}"
         self.first = batch
+
+        # Lift the byte limit for the second batch
+        await env.configure_station(self.sta, self.cfg.__class__(**{
+            **self.cfg.__dict__, "max_bytes": (1 << 24) - 1}))
+        await env.cycles(20)
         return batch
 
-    async def second_batch(self, tid=5):
+    async def second_batch(self):
+        """Returns (low, high) with low <= floor(D) < high for the deficit D at the request."""
         env = self.env
-        for _ in range(self.tiny_count):
-            env.send(self.sta, tid, TINY)
-        await wait_queued(env, self.sta, tid, self.tiny_count)
-        await env.cycles(100)
-        _, _, batch = await env.radios[self.radio].request_batch(VI, TXOP_MAX)
+        _, beats, batch = await env.radios[self.radio].request_batch(VI, TXOP_MAX)
         assert batch is not None and batch.sta == self.sta, \
-            f"probe station {self.sta} did not get its second batch"
+            f"probe station {self.sta} did not get its second batch, reason {beats[0][0] >> 15 & 7}"
+        self.second = batch
         queue = env.model.queue(self.sta, batch.tid)
         following = list(queue.order())
-        assert following, (f"second batch took all {len(batch.frames)} frames of TID {batch.tid}"
-                           f" ({batch.size} bytes), the deficit did not limit it")
-        assert len(batch.frames) >= 2, "second batch too short to bracket the deficit"
-        self.second = batch
+        count = len(batch.frames)
+        assert count > self.big_count and following and count < 1024, \
+            (f"second batch of {count} MPDUs ({batch.size} bytes) on TID {batch.tid} was not cut"
+             f" by B2 inside the tiny frames, which start after MPDU {self.big_count}")
         sizes = [mpdu_cost(frame.desc.length) for frame in batch.frames]
-        return deficit_bracket(sizes, mpdu_cost(following[0].desc.length), self.code,
+        return deficit_bracket(sizes, mpdu_cost(following[0].desc.length), self.second_code,
                                self.overhead)

@@ -46,6 +46,7 @@ class Radio:
             logging.getLogger(f"cocotb.tb_aud_top.{name}{index}").setLevel(logging.WARNING)
 
         self.log = logging.getLogger(f"cocotb.tb.radio{index}")
+        self.pace = None
         self.configure()
         self.queued = 0
         self.tasks = []
@@ -135,21 +136,29 @@ class Radio:
             self.rates.append((len(batch.frames), span))
         return request_cycle, beats, batch
 
-    async def request_batch(self, ac, txop, tries=100, gap=20):
+    async def request_batch(self, ac, txop, bound=None, gap=20):
         """Request until a batch with MPDUs comes, accepting only NO_STATION before it.
 
-        The scheduler may take some cycles to offer a station that just became
-        eligible, so a directed test asks again instead of failing at once.
+        A station that just became eligible may take up to the offer bound to
+        reach the radio, so NO_STATION is taken as final only for a request
+        whose handshake comes that many cycles after the call.
         """
-        for _ in range(tries):
+        start = self.env.cycle
+        if bound is None:
+            bound = self.model.offer_bound(self.index, ac)
+        self.attempts = []
+        while True:
             request_cycle, beats, batch = await self.request(ac, txop)
             if batch is not None:
                 return request_cycle, beats, batch
             reason = beats[0][0] >> 15 & 7
-            if reason != NO_STATION:
+            self.attempts.append((request_cycle, reason))
+            if reason != NO_STATION or request_cycle - start >= bound:
+                self.log.info("radio %d: %d requests from cycle %d to %d got no batch, last"
+                              " reason %d, offer bound %d", self.index, len(self.attempts),
+                              start, request_cycle, reason, bound)
                 return request_cycle, beats, None
             await Timer(2 * gap, unit="ns")
-        return request_cycle, beats, None
 
     def _previous(self, header_word):
         sta, tid = header_word & 0x3FF, header_word >> 10 & 7
@@ -160,6 +169,10 @@ class Radio:
 
     async def run(self):
         while self.running:
+            # An optional pace holds requests back to a set dequeue rate
+            if self.pace is not None and not self.pace():
+                await Timer(2 * 8, unit="ns")
+                continue
             ac = self.rng.choice(self.acs)
             txop = self.rng.randint(*self.txop)
             _, _, batch = await self.request(ac, txop)

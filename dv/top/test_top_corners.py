@@ -2,6 +2,8 @@
 # test_top_corners.py  Corner cases named by the requirements
 # ============================================================================
 
+from fractions import Fraction
+
 import cocotb
 
 from model.aud_model import StationConfig
@@ -45,32 +47,38 @@ async def sn_wrap(dut):
 async def rate_update_in_flight(dut):
     """A rate update between the estimate and the completion keeps the batch estimate.
 
-    The deficit after the completion must be exactly WEIGHT x QUANTUM minus the
-    measured airtime, which the next batch shows through B2 at the new rate.
+    The first batch is estimated at code 30,000, the rate then drops to 17,000
+    and the completion returns a chosen measured airtime. The deficit must be
+    exactly WEIGHT x QUANTUM minus the measured airtime, which the second
+    batch shows through B2 at the new rate. A correction from an estimate
+    redone at the new rate would move the deficit by about 1,800 units.
     """
     env = await start_env(dut, watchdog_cycles=200000)
-    probe = Probe(env, sta=12, code=30000, big_length=11454, big_count=12)
+    new_code = 17000
+    probe = Probe(env, sta=12, code=30000, big_length=11454, big_count=12,
+                  second_code=new_code)
     await probe.setup()
     batch = await probe.first_batch()
     await env.cycles(100)
-    new_code = 17000
     await env.set_rate(0, 12, new_code)
     await env.rate_source.wait()
-    await env.cycles(10)
-    measured = probe.credit - probe.overhead - 4000 * 512 // new_code
-    env.radios[0].complete(batch, lost=set(), measured=measured)
+    await env.cycles(70)
+    measured = probe.measured_for_aim()
+    env.radios[0].complete(batch, lost=set(batch.sns), measured=measured)
     await env.cycles(200)
-    probe.code = new_code
     low, high = await probe.second_batch()
     deficit = probe.credit - measured
+    redone = probe.credit - probe.estimate + (probe.overhead + Fraction(
+        512 * probe.first_size, new_code)) - measured
     env.report("rate update between estimate and completion", [
-        ("estimate at close (1/16 us)", f"{float(batch.estimate()):.3f}"),
-        ("measured (1/16 us)", measured),
-        ("deficit expected", deficit),
-        ("deficit shown by B2", f"[{float(low):.3f}, {float(high):.3f})"),
+        ("estimate at close (1/16 us)",  f"{float(batch.estimate()):.3f}"),
+        ("measured (1/16 us)",           measured),
+        ("deficit expected",             deficit),
+        ("deficit with a redone estimate", f"{float(redone):.3f}"),
+        ("deficit shown by B2",          f"[{low}, {high})"),
     ])
-    assert low <= deficit < high, f"deficit after completion outside [{float(low):.3f}," \
-                                  f" {float(high):.3f}), expected {deficit}"
+    assert low <= deficit < high, f"deficit after completion in [{low}, {high}), expected" \
+                                  f" {deficit}"
     env.radios[0].complete(probe.second, lost=set())
     env.radios[0].configure(acs=(VI,), txop=(200000, 200000), loss=0.0)
     env.radios[0].start()
@@ -121,7 +129,8 @@ async def mgmt_burst_full_buffer(dut):
     """Sleeping stations fill the buffer, then a management burst must get through.
 
     Ingress stalls with no free block. A lifetime commit then ages out the data
-    frames and the burst is admitted. Needs about 70,000 descriptors.
+    frames and the burst is admitted. Needs about 66,000 descriptors and runs
+    about 640,000 cycles, most of them for the aging release of the data frames.
     """
     env = await start_env(dut, watchdog_cycles=1200000)
     await env.set_tick_div(1)

@@ -133,7 +133,7 @@ async def dr09_empty_reasons(dut):
         env.send(6, 0, 100)
     await env.ingress_idle()
     await env.wait_cycles(2 * 1024 + 100)
-    _, beats, _ = await radio.request_batch(BE, 60000, tries=1)
+    _, beats, _ = await radio.request_batch(BE, 60000, bound=0)
     assert reason(beats) in (EMPTY_EXPIRED, NO_STATION), f"reason {reason(beats)}"
     seen.append(reason(beats))
     await env.configure_ac(BE, lifetime=0)
@@ -144,6 +144,16 @@ async def dr09_empty_reasons(dut):
     env.report("empty-batch reasons seen", [(str(code), "yes") for code in seen])
     await env.drain(limit=20000)
     await env.check_quiescent()
+
+
+async def drained(env, radio, name, limit=2000):
+    """Wait for a completion to be taken, failing early instead of at the watchdog."""
+    start = env.cycle
+    while not radio.ba.idle():
+        if env.cycle - start > limit:
+            raise AssertionError(f"completion '{name}' not drained by radio port"
+                                 f" {radio.index} within {limit} cycles")
+        await env.cycles(4)
 
 
 @cocotb.test()
@@ -162,12 +172,17 @@ async def dr13_bad_completions(dut):
     first = batch.sns[0]
 
     # Wrong tag, wrong beat count, another TID, a station with nothing in flight
-    radio.send_raw([ba_header_word(8, 0, first, 1, (batch.tag + 1) % 256, measured), ALL_ONES])
-    radio.send_raw([ba_header_word(8, 0, first, 2, batch.tag, measured), ALL_ONES])
-    radio.send_raw([ba_header_word(8, 0, first, 0, batch.tag, measured), 0])
-    radio.send_raw([ba_header_word(8, 3, first, 1, batch.tag, measured), ALL_ONES])
-    radio.send_raw([ba_header_word(9, 0, 0, 1, batch.tag, measured), ALL_ONES])
-    await radio.ba.wait()
+    bad = {
+        "wrong tag":          [ba_header_word(8, 0, first, 1, (batch.tag + 1) % 256, measured),
+                               ALL_ONES],
+        "other TID":          [ba_header_word(8, 3, first, 1, batch.tag, measured), ALL_ONES],
+        "nothing in flight":  [ba_header_word(9, 0, 0, 1, batch.tag, measured), ALL_ONES],
+        "one beat long":      [ba_header_word(8, 0, first, 0, batch.tag, measured), 0],
+        "one beat short":     [ba_header_word(8, 0, first, 2, batch.tag, measured), ALL_ONES],
+    }
+    for name, words in bad.items():
+        radio.send_raw(words)
+        await drained(env, radio, name)
     await env.cycles(200)
     assert env.model.queue(8, 0).inflight is batch
     await env.check_irq()
@@ -175,13 +190,13 @@ async def dr13_bad_completions(dut):
     # Start past the batch: protocol error, processed as no bitmap
     last = batch.sns[-1]
     radio.complete(batch, ssn=(last + 5) % 4096, beats=1)
-    await radio.ba.wait()
+    await drained(env, radio, "start past the batch")
     await env.cycles(200)
     await env.check_irq()
 
     # A duplicate of the processed completion is stale
     radio.stale(batch)
-    await radio.ba.wait()
+    await drained(env, radio, "stale duplicate")
     await env.cycles(200)
     await env.check_irq()
 

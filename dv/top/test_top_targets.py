@@ -10,16 +10,38 @@ import cocotb
 from cocotb.triggers import Timer
 
 from model.aud_model import StationConfig
-from model.records import BE, N_BLOCK, SLOTS, mpdu_cost
+from model.records import BE, N_BLOCK, N_STA, SLOTS, mpdu_cost
 from tb.env import CLOCK_NS, start_env
 from tb.probe import TXOP_MAX, Probe
+from tb.traffic import restore_rates
 
 CLOCK_MHZ = 480
 
+# One testlist entry per target selects its test with +target=<name>
+SELECTED = cocotb.plusargs.get("target")
 
-def scale(default):
-    """Descriptor counts can be scaled down with AUD_TARGET_SCALE for a quick run."""
-    return max(1, int(default * float(os.environ.get("AUD_TARGET_SCALE", "1"))))
+
+def target(name):
+    return cocotb.test(skip=SELECTED not in (None, name))
+
+
+def scale():
+    """Factor on the measured counts, below 1 only for a quick run."""
+    return float(os.environ.get("AUD_TARGET_SCALE", "1"))
+
+
+def scaled(count):
+    return max(1, int(count * scale()))
+
+
+def scale_note():
+    return "" if scale() == 1 else f", counts scaled by {scale():g}"
+
+
+def print_target(env, line):
+    """The TARGET line goes to the log unprefixed, so that it can be copied as it is."""
+    print(f"TARGET {line}", flush=True)
+    env.log.info("TARGET %s", line)
 
 
 def period(pattern):
@@ -27,17 +49,33 @@ def period(pattern):
         yield from pattern
 
 
-@cocotb.test()
-async def target_throughput(dut):
-    """120 M enqueues/s and 120 M MPDU dequeues/s together, buffer about 90% full, loss on.
+# ============================================================================
+# (a) Enqueue and dequeue together
+# ============================================================================
 
-    256 stations on one TID each and three radios. The ingress offers exactly
-    one descriptor every four cycles during the measurement window.
+FILL        = 0.9
+ENQ_RATE    = 0.25    # one descriptor every four cycles
+DEQ_PACE    = 0.28    # dequeue demand, above the enqueue rate to offset the loss
+WINDOW      = 40000   # cycles
+SAMPLE      = 2000    # cycles between FREE_BLOCKS reads
+
+
+@target("throughput")
+async def target_throughput(dut):
+    """120 M enqueues/s and 120 M MPDU dequeues/s together, 1,024 stations, buffer 90% full.
+
+    The buffer is filled to 90% with the radios off. In the measured window
+    the ingress offers exactly one descriptor every four cycles, spread over
+    all 1,024 stations, and the three radios request batches whenever the
+    MPDUs dequeued so far fall behind 0.28 per cycle. The radios lose 10% of
+    the MPDUs, so about 0.25 descriptors per cycle are released and the fill
+    stays near 90%.
     """
-    env = await start_env(dut, watchdog_cycles=2000000)
-    stations = list(range(256))
-    cfg = StationConfig(enable=True, radios=0b111, weight=2, max_bytes=1 << 20, max_mpdus=24,
-                        win=(2,) * 8)
+    env = await start_env(dut, watchdog_cycles=1500000)
+    rng = env.rng
+    stations = list(range(N_STA))
+    cfg = StationConfig(enable=True, radios=0b111, weight=1, max_bytes=1 << 20, max_mpdus=32,
+                        win=(1,) * 8)
     for sta in stations:
         await env.configure_station(sta, cfg)
     for sta in stations:
@@ -46,57 +84,107 @@ async def target_throughput(dut):
     await env.rate_source.wait()
     await env.cycles(80)
 
-    # Fill to 90%
-    fill = scale(int(N_BLOCK * SLOTS * 0.9))
-    for index in range(fill):
-        env.send(stations[index % len(stations)], 0, 200)
-    await env.ingress_idle()
-    free = await env.free_blocks()
-    env.log.info("filled %d descriptors, FREE_BLOCKS %d", fill, free)
+    # Fill with the radios off, in steps, until FREE_BLOCKS shows the fill
+    goal = N_BLOCK * (1 - FILL * scale())
+    fill = 0
+    free_start = await env.free_blocks()
+    while free_start > goal:
+        step = max(64, min(4096, int((free_start - goal) * SLOTS * 0.9)))
+        for _ in range(step):
+            env.send(stations[fill % N_STA], 0, rng.randint(60, 1500))
+            fill += 1
+        await env.ingress_idle()
+        await env.cycles(100)
+        free_start = await env.free_blocks()
+        env.log.info("filled %d descriptors at cycle %d, FREE_BLOCKS %d", fill, env.cycle,
+                     free_start)
 
-    # Measurement window
-    window = scale(24000)
-    offered = window // 4
+    # Offered load for the window and a little beyond
+    window = scaled(WINDOW)
     env.ing.set_pause_generator(period([False, True, True, True]))
-    for index in range(offered):
-        env.send(stations[(index * 7) % len(stations)], 0, 200)
-    await env.start_radios(acs=(BE,), txop=(20000, 20000), gap=(150, 200), loss=0.1,
-                           delay=(10, 100))
-    await env.cycles(400)
+    for index in range(window // 4 + 1000):
+        env.send(rng.choice(stations), 0, rng.randint(60, 1500))
+
+    # Dequeue demand paced against the cycle count
+    origin = env.cycle
+    dequeued = env.model.stats
+
+    def pace():
+        return dequeued["mpdus"] < DEQ_PACE * (env.cycle - origin) + 32
+
+    for radio in env.radios:
+        radio.pace = pace
+    await env.start_radios(acs=(BE,), txop=(20000, 20000), gap=(0, 0), loss=0.1,
+                           delay=(10, 100), idle_gap=8)
+    await env.cycles(500)
+
+    # Measured window
     start = env.cycle
     enq_start = len(env.ingress_cycles)
-    deq_start = env.model.stats["mpdus"]
-    await env.wait_cycles(window - 400)
-    cycles = env.cycle - start
-    enqueued = sum(1 for stamp in env.ingress_cycles[enq_start:] if stamp >= start)
-    dequeued = env.model.stats["mpdus"] - deq_start
-    free_end = await env.free_blocks()
-    enq_rate, deq_rate = enqueued / cycles, dequeued / cycles
-    fullness = 1 - free_end / N_BLOCK
+    batch_start = sum(len(radio.batches) for radio in env.radios)
+    fullness = []
+    while env.cycle - start < window:
+        fullness.append(1 - await env.free_blocks() / N_BLOCK)
+        await env.wait_cycles(SAMPLE)
+    end = env.cycle
+    cycles = end - start
+    enqueued = sum(1 for stamp in env.ingress_cycles[enq_start:] if start <= stamp < end)
+    batches = [batch for radio in env.radios for batch in radio.batches]
+    dequeued_window = sum(1 for batch in batches for stamp in batch.beat_cycles[1:]
+                          if start <= stamp < end)
+    served = {batch.sta for batch in batches[batch_start:]}
+    enq_rate, deq_rate = enqueued / cycles, dequeued_window / cycles
+    low, high = min(fullness), max(fullness)
+
     env.report("target (a): enqueue and dequeue together", [
-        ("window (cycles)", cycles),
-        ("enqueues per cycle", f"{enq_rate:.4f} ({enq_rate * CLOCK_MHZ:.1f} M/s)"),
-        ("MPDU dequeues per cycle", f"{deq_rate:.4f} ({deq_rate * CLOCK_MHZ:.1f} M/s)"),
-        ("buffer full at the end", f"{fullness:.1%}"),
-        ("target", "0.25 per cycle each (120 M/s), buffer about 90% full"),
+        ("stations enabled",            N_STA),
+        ("stations served in window",   len(served)),
+        ("descriptors filled",          fill),
+        ("buffer full before window",   f"{1 - free_start / N_BLOCK:.1%}"),
+        ("window (cycles)",             cycles),
+        ("enqueues per cycle",          f"{enq_rate:.4f} ({enq_rate * CLOCK_MHZ:.1f} M/s)"),
+        ("MPDU dequeues per cycle",     f"{deq_rate:.4f} ({deq_rate * CLOCK_MHZ:.1f} M/s)"),
+        ("buffer full in window",       f"{low:.1%} to {high:.1%}"),
+        ("radio loss",                  "10%"),
     ])
+    print_target(env, f"(a) enqueue {enq_rate * CLOCK_MHZ:.1f} M/s and dequeue"
+                      f" {deq_rate * CLOCK_MHZ:.1f} M/s concurrently at 480 MHz, buffer"
+                      f" {low:.0%} to {high:.0%} full, {N_STA} stations, 10% loss,"
+                      f" {cycles} cycles{scale_note()}"
+                      f" (required 120 M/s each, buffer 90% full)")
+
+    # Drain without pacing, then the ownership checks
+    for radio in env.radios:
+        radio.pace = None
     env.ing.clear_pause_generator()
-    await env.drain(limit=1500000)
-    await env.check_quiescent(counters=False)
-    assert enq_rate >= 0.245, f"enqueue rate {enq_rate:.4f} per cycle below 0.25"
-    assert deq_rate >= 0.245, f"dequeue rate {deq_rate:.4f} per cycle below 0.25"
-    assert fullness >= 0.85, f"buffer only {fullness:.1%} full during the window"
+    await env.drain(limit=600000)
+    await env.check_quiescent(counters=False, tim=False)
+    assert enq_rate >= ENQ_RATE * 0.99, f"enqueue rate {enq_rate:.4f} per cycle below 0.25"
+    assert deq_rate >= ENQ_RATE * 0.99, f"dequeue rate {deq_rate:.4f} per cycle below 0.25"
+    if scale() == 1:
+        assert 0.85 <= low and high <= 0.95, \
+            f"buffer {low:.1%} to {high:.1%} full in the window, not about 90%"
 
 
-@cocotb.test()
+# ============================================================================
+# (b) Batch latency and MPDU rate
+# ============================================================================
+
+LATENCY_MAX = 40
+RATE_MIN    = 0.8
+SIZES       = [1, 2, 3, 7, 64, 255, 1024]
+
+
+@target("batch")
 async def target_batch_rate(dut):
     """First MPDU within 40 cycles and 0.8 MPDU per cycle, batches of 1 to 1,024, three radios.
 
-    Loss of 10% makes the batch after each completion start with retries.
+    Each radio has its own station. The MPDU limit sets the batch size, and
+    the three radios request in the same cycle. The first pass is acknowledged
+    in full, the second loses 10%, so that its batches start with retries.
     """
-    env = await start_env(dut, watchdog_cycles=600000)
-    sizes = [1, 2, 3, 7, 64, 255, 1024]
-    per_station = sum(sizes) * 2 + 64
+    env = await start_env(dut, watchdog_cycles=400000)
+    await env.configure_ac(BE, txop=TXOP_MAX, quantum=65535)
     cfgs = {}
     for radio in range(3):
         sta = 100 + radio
@@ -104,54 +192,92 @@ async def target_batch_rate(dut):
             enable=True, radios=1 << radio, weight=15, max_bytes=(1 << 24) - 1,
             max_mpdus=1, win=(2,) * 8))
         await env.set_rate(radio, sta, 65535)
-    await env.configure_ac(BE, txop=TXOP_MAX, quantum=65535)
-    for index in range(per_station):
+    await env.rate_source.wait()
+    per_station = sum(SIZES) * 2 + 64
+    for _ in range(per_station):
         for radio in range(3):
             env.send(100 + radio, 0, 100)
     await env.ingress_idle()
 
     rows = []
-    worst_latency, worst_rate = 0, math.inf
-    for size in sizes + sizes:
-        for sta, cfg in cfgs.items():
-            await env.configure_station(sta, cfg.__class__(**{**cfg.__dict__, "max_mpdus": size}))
-        await env.cycles(40)
-        tasks = [cocotb.start_soon(radio.request_batch(BE, TXOP_MAX)) for radio in env.radios]
-        for radio, task in zip(env.radios, tasks):
-            request_cycle, beats, batch = await task
-            assert batch is not None, f"radio {radio.index} got an empty batch"
-            count = len(batch.frames)
-            latency = beats[1][1] - request_cycle
-            span = beats[-1][1] - beats[1][1]
-            allowed = math.ceil((count - 1) / 0.8)
-            rate = (count - 1) / span if span else math.inf
-            worst_latency = max(worst_latency, latency)
-            if count > 1:
-                worst_rate = min(worst_rate, rate)
-            rows.append((f"radio {radio.index} {count:4d} MPDUs ({batch.frames[0].failures}"
-                         f" retries first)", f"first MPDU {latency:3d} cycles,"
-                         f" {'-' if count == 1 else f'{rate:.3f}'} MPDU/cycle"))
-            assert latency <= 40, f"first MPDU {latency} cycles after the request"
-            assert span <= allowed, f"{count} MPDUs took {span} cycles after the first," \
-                                    f" 0.8 per cycle allows {allowed}"
-            radio.complete(batch)
-        await env.cycles(300)
-    rows.append(("worst first MPDU (cycles)", worst_latency))
-    rows.append(("worst MPDU rate (per cycle)", f"{worst_rate:.3f}"))
+    worst_latency, worst_rate, largest = 0, math.inf, 0
+    problems = []
+    for loss, sizes in ((0.0, SIZES), (0.1, SIZES)):
+        for size in sizes:
+            for sta, cfg in cfgs.items():
+                await env.configure_station(sta, cfg.__class__(**{**cfg.__dict__,
+                                                                  "max_mpdus": size}))
+            await env.cycles(40)
+            env.log.info("batches of %d, loss %g, at cycle %d", size, loss, env.cycle)
+            tasks = [cocotb.start_soon(radio.request_batch(BE, TXOP_MAX)) for radio in env.radios]
+            for radio, task in zip(env.radios, tasks):
+                request_cycle, beats, batch = await task
+                if batch is None:
+                    # Keep measuring the batch once it comes, and fail at the end
+                    problems.append(f"radio {radio.index}: no batch of {size} within the offer"
+                                    f" bound, {len(radio.attempts)} requests answered with"
+                                    f" reason {beats[0][0] >> 15 & 7}")
+                    request_cycle, beats, batch = await radio.request_batch(BE, TXOP_MAX,
+                                                                            bound=20000)
+                    assert batch is not None, f"radio {radio.index} got no batch"
+                count = len(batch.frames)
+                latency = beats[1][1] - request_cycle
+                span = beats[-1][1] - beats[1][1]
+                rate = (count - 1) / span if span else math.inf
+                worst_latency = max(worst_latency, latency)
+                largest = max(largest, count)
+                if count > 1:
+                    worst_rate = min(worst_rate, rate)
+                retries = sum(1 for frame in batch.frames if frame.failures)
+                rows.append((f"radio {radio.index}, {count:4d} MPDUs, {retries:3d} retries",
+                             f"first MPDU {latency:3d} cycles,"
+                             f" {'-' if count == 1 else f'{rate:.3f}'} MPDU/cycle"))
+                if latency > LATENCY_MAX:
+                    problems.append(f"radio {radio.index}: first MPDU {latency} cycles after"
+                                    f" the request")
+                if count > 1 and span > (count - 1) / RATE_MIN:
+                    problems.append(f"radio {radio.index}: {count} MPDUs at {rate:.3f} per"
+                                    f" cycle")
+                radio.complete(batch, lost={sn for sn in batch.sns if env.rng.random() < loss})
+            await env.cycles(300)
+
     env.report("target (b): batch latency and rate, three radios at once", rows)
+    late = sum(1 for problem in problems if "offer bound" in problem)
+    print_target(env, f"(b) first MPDU at most {worst_latency} cycles after the request,"
+                      f" MPDU rate at least {worst_rate:.3f} per cycle, batches of 1 to"
+                      f" {largest} MPDUs on three radios at once, {late} of"
+                      f" {2 * 3 * len(SIZES)} requests first answered NO_STATION"
+                      f" (required 40 cycles or fewer and 0.8 per cycle or more)")
     for radio in env.radios:
-        radio.configure(acs=(BE,), txop=(TXOP_MAX, TXOP_MAX))
+        radio.configure(acs=(BE,), txop=(TXOP_MAX, TXOP_MAX), loss=0.0)
         radio.start()
     await env.drain(limit=200000)
     await env.check_quiescent()
+    assert largest == 1024, f"largest batch {largest} MPDUs, 1,024 were asked for"
+    assert not problems, "; ".join(problems)
 
 
-@cocotb.test()
+# ============================================================================
+# (c) Airtime fairness
+# ============================================================================
+
+FAIR_BATCHES = 4000
+FAIR_WARMUP  = 300
+FAIR_ERROR   = 0.03
+FAIR_DEPTH   = 128     # most frames kept queued per TID
+
+
+@target("fairness")
 async def target_fairness(dut):
-    """Airtime shares of 64 backlogged stations, weights 1 to 4, over 4,000 batches.
+    """Airtime shares of 64 backlogged stations, weights 1 to 4, rates 4 to 65,535.
 
-    Rates run from code 4 to 65,535. WEIGHT x QUANTUM is at least the airtime of
-    every station's largest MPDU and at most TXOP_LIMIT.
+    QUANTUM is 1,100 and TXOP_LIMIT 4,400, so WEIGHT x QUANTUM lies between
+    QUANTUM and TXOP_LIMIT. Each station sends MPDUs of one length, the
+    largest whose airtime with the overhead fits in QUANTUM, which is the
+    limit the fairness rule allows. Shares come from the measured airtime
+    returned by the radio, which has 5% jitter. An ideal deficit round robin
+    with these settings stays within about 3.5%, mostly from the single
+    batches cut at the ends of the window.
     """
     env = await start_env(dut, watchdog_cycles=3000000)
     overhead, quantum, txop = 32, 1100, 4400
@@ -160,103 +286,146 @@ async def target_fairness(dut):
     stations = list(range(200, 264))
     codes = [4, 65535] + [int(round(4 * (65535 / 4) ** (index / 61))) for index in range(62)]
     env.rng.shuffle(codes)
-    lengths, weights = {}, {}
+    code_of, lengths, weights, depth = {}, {}, {}, {}
     for sta, code in zip(stations, codes):
-        weight = env.rng.randint(1, 4)
         largest = (quantum - overhead) * code // 512 - 8
         lengths[sta] = max(1, min(11454, largest))
-        assert overhead + Fraction(512 * mpdu_cost(lengths[sta]), code) <= quantum
-        weights[sta] = weight
+        mpdu_air = Fraction(512 * mpdu_cost(lengths[sta]), code)
+        assert overhead + mpdu_air <= quantum
+        depth[sta] = min(FAIR_DEPTH, 2 * int((txop - overhead) / mpdu_air) + 8)
+        weights[sta] = env.rng.randint(1, 4)
+        code_of[sta] = code
         await env.configure_station(sta, StationConfig(
-            enable=True, radios=0b001, weight=weight, max_bytes=(1 << 24) - 1, max_mpdus=1024,
-            win=(2,) * 8))
+            enable=True, radios=0b001, weight=weights[sta], max_bytes=(1 << 24) - 1,
+            max_mpdus=1024, win=(2,) * 8))
         await env.set_rate(0, sta, code)
     await env.rate_source.wait()
     await env.cycles(80)
 
-    # Keep every station backlogged on both BE TIDs
+    # Keep every station backlogged on both BE TIDs, with room for two full batches.
+    # Deeper queues only lengthen the drain, which is slow for the low rates.
     async def feeder():
         while True:
-            for sta in stations:
-                for tid in (0, 3):
-                    queue = env.model.queue(sta, tid)
-                    short = 24 - len(queue.fresh) - len(queue.retries)
-                    for _ in range(max(0, short)):
-                        env.send(sta, tid, lengths[sta])
-            await Timer(CLOCK_NS * 200, unit="ns")
+            # Top up only once the last frames were taken, which the model then counts
+            if env.ing.empty():
+                for sta in stations:
+                    for tid in (0, 3):
+                        queue = env.model.queue(sta, tid)
+                        short = depth[sta] - len(queue.fresh) - len(queue.retries)
+                        for _ in range(max(0, short)):
+                            env.send(sta, tid, lengths[sta])
+            await Timer(CLOCK_NS * 100, unit="ns")
 
+    # Every queue is full before the radio starts, so that no station joins late
     feeding = cocotb.start_soon(feeder())
-    await env.cycles(2000)
+    await env.cycles(10)
+    await env.ingress_idle()
+    await env.cycles(100)
     radio = env.radios[0]
     radio.configure(acs=(BE,), txop=(TXOP_MAX, TXOP_MAX), gap=(0, 0), loss=0.05,
                     delay=(10, 60), jitter=0.05)
     radio.start()
-    warmup, batches = 200, scale(4000)
-    while len(radio.batches) < warmup + batches:
+    batches = scaled(FAIR_BATCHES)
+    while len(radio.batches) < FAIR_WARMUP + batches:
         await env.wait_cycles(2000)
+        if env.cycle % 50000 < 2000:
+            env.log.info("%d batches at cycle %d", len(radio.batches), env.cycle)
     radio.running = False
-    measured = radio.batches[warmup:warmup + batches]
+    measured = radio.batches[FAIR_WARMUP:FAIR_WARMUP + batches]
     feeding.cancel()
-
-    # Shares from the measured airtime of each batch
     await radio.stop()
+
+    # Shares of the measured airtime
     airtime = {sta: 0 for sta in stations}
     for batch in measured:
         airtime[batch.sta] += batch.measured
     total = sum(airtime.values())
     weight_sum = sum(weights.values())
-    worst = 0.0
+    worst, worst_sta = 0.0, None
     rows = []
-    for sta in stations:
-        share = airtime[sta] / total
-        target = weights[sta] / weight_sum
-        error = share / target - 1
-        worst = max(worst, abs(error))
-        rows.append((f"station {sta} weight {weights[sta]} code {codes[stations.index(sta)]}",
-                     f"{error:+.2%}"))
-    rows.append(("batches measured", len(measured)))
-    rows.append(("worst share error", f"{worst:.2%} (target 3%)"))
+    for sta in sorted(stations, key=lambda sta: code_of[sta]):
+        error = airtime[sta] / total / (weights[sta] / weight_sum) - 1
+        if abs(error) >= worst:
+            worst, worst_sta = abs(error), sta
+        count = sum(1 for batch in measured if batch.sta == sta)
+        rows.append((f"station {sta} weight {weights[sta]} code {code_of[sta]:5d}",
+                     f"{count:3d} batches, share error {error:+.2%}"))
     env.report("target (c): airtime fairness", rows)
+    print_target(env, f"(c) airtime share within {worst:.2%} of the weighted share over"
+                      f" {len(measured)} batches, 64 stations, weights 1 to 4, codes 4 to"
+                      f" 65,535{scale_note()} (required 3%)")
+
+    # Drain at the top rate, because the slow stations send one MPDU per batch
+    await restore_rates(env, stations, code=65535)
+    radio.start()
     await env.drain(limit=2000000)
     await env.check_quiescent(counters=False)
-    assert worst <= 0.03, f"airtime share off by {worst:.2%}"
+    assert len(measured) == batches
+    assert worst <= FAIR_ERROR, f"airtime share of station {worst_sta} off by {worst:.2%}"
 
 
-@cocotb.test()
+# ============================================================================
+# (d) Batch airtime estimate
+# ============================================================================
+
+AIRTIME_ERROR = Fraction(5, 10000)
+
+# Rate code, MPDU length and count of the measured batch. Each estimate is
+# at least 4,000 units of 1/16 us, so that the whole-unit rounding of the
+# deficit in B2 stays within half the tolerance. Below code 200 one tiny MPDU
+# of the second batch is worth more than 0.05%, so slower rates are left to
+# the reciprocal unit test.
+AIRTIME_CASES = [
+    (65535, 11454, 100),
+    (65535, 11454, 60),
+    (40000, 11454, 40),
+    (20000, 11454, 30),
+    (12345, 11454, 12),
+    (4801,  11454, 8),
+    (1000,  5000,  10),
+    (200,   2000,  20),
+]
+
+
+@target("airtime")
 async def target_airtime(dut):
     """Batch airtime estimate within 0.05% of the exact value, shown through the deficit.
 
-    The second batch of a probe station is cut by B2, which brackets the deficit
-    left by the first batch's estimate. Rates below about code 200 cannot be
-    resolved to 0.05% this way and are left to the unit test of the reciprocal.
+    A probe station's first batch is cut by its byte limit and charged its
+    estimate at close. Its second batch, on the other TID of the AC, is cut by
+    B2, which brackets the deficit left by the estimate and so the estimate
+    itself to about one unit of 1/16 us.
     """
-    env = await start_env(dut, watchdog_cycles=800000)
-    cases = [(65535, 11454, 8), (65535, 11454, 100), (20000, 11454, 40), (12345, 11454, 3),
-             (4801, 11454, 20), (1000, 5000, 10), (200, 2000, 20)]
+    env = await start_env(dut, watchdog_cycles=1500000)
     rows = []
     failures = []
-    for index, (code, length, count) in enumerate(cases):
+    worst = Fraction(0)
+    for index, (code, length, count) in enumerate(AIRTIME_CASES):
         probe = Probe(env, sta=300 + index, code=code, big_length=length, big_count=count)
         await probe.setup()
         first = await probe.first_batch()
         await env.cycles(100)
         low, high = await probe.second_batch()
         exact = probe.estimate
+        # floor(D) in [low, high) and D = credit - estimate
         shown_low, shown_high = probe.credit - high, probe.credit - low
-        error_low = float(shown_low / exact - 1)
-        error_high = float(shown_high / exact - 1)
-        rows.append((f"code {code:5d}, {probe.first_size:7d} bytes, "
-                     f"{float(exact) / 16:8.1f} us", f"error in [{error_low:+.5%},"
-                     f" {error_high:+.5%}]"))
-        if error_high < -0.0005 or error_low > 0.0005:
-            failures.append(f"code {code}: estimate error in [{error_low:+.5%},"
-                            f" {error_high:+.5%}]")
+        error_low, error_high = shown_low / exact - 1, shown_high / exact - 1
+        closest = 0 if error_low <= 0 <= error_high else min(abs(error_low), abs(error_high))
+        bound = max(abs(error_low), abs(error_high))
+        worst = max(worst, bound)
+        rows.append((f"code {code:5d}, {probe.first_size:7d} bytes, {float(exact) / 16:8.1f} us",
+                     f"error in ({float(error_low):+.4%}, {float(error_high):+.4%}]"))
+        if closest > AIRTIME_ERROR or bound > AIRTIME_ERROR:
+            failures.append(f"code {code}: estimate error in ({float(error_low):+.4%},"
+                            f" {float(error_high):+.4%}]")
         env.radios[0].complete(first, lost=set())
         env.radios[0].complete(probe.second, lost=set())
         env.radios[0].configure(acs=(2,), txop=(TXOP_MAX, TXOP_MAX), loss=0.0)
         env.radios[0].start()
         await env.drain(limit=200000)
-    rows.append(("target", "within 0.05%"))
     env.report("target (d): batch airtime estimate", rows)
+    print_target(env, f"(d) batch airtime estimate within {float(worst):.4%} of the exact value"
+                      f" for codes 200 to 65,535, bound set by the resolution of the deficit"
+                      f" probe (required 0.05%)")
     await env.check_quiescent()
     assert not failures, "; ".join(failures)
