@@ -1,0 +1,351 @@
+Protocol Models
+===============
+
+The BlockAck and retry protocol of a station-TID and the queue state pipeline of
+aud_buf are checked in Murphi with rumur before their RTL is written. Each model
+is built at the smallest size at which requests collide. ``make model`` builds
+both models into ``build/model/``, compiles the generated C with ``cc -O2
+-mcx16`` and fails unless each one explores its whole state space with no
+error. The target runs outside CI.
+
+1 BlockAck Protocol Model
+-------------------------
+
+1.1 Contents
+~~~~~~~~~~~~
+
+``model/ba_protocol.m`` is a message model of one station. Each station-TID
+keeps its chain as an ordered list of descriptors (retries first, then frames
+never sent), its SSN and next SN, the busy flag with its holder (lane, aging
+sweep or flush) and the batch record (radio, batch tag, expired prefix count,
+MPDUs taken). The following events are modelled:
+
+- enqueue, refused while the station is deleting;
+- aging, in chain order, one frame at a time;
+- a radio request, answered by exactly one batch header;
+- lane open by test-and-set of busy, refused while busy or deleting, and a
+  failed recheck at open (sleep, TWT, mask) that releases busy;
+- commit of a batch that skips the expired prefix, then takes retries and new
+  frames within window room, with an empty batch completed locally;
+- a completion with a bitmap at any start SN and any bit pattern, or with no
+  bitmap, walked with compaction and the retry limit;
+- a repeated completion and a completion with a wrong tag, which must be
+  rejected and change nothing;
+- BlockAckReq sending;
+- the aging sweep (test-and-set, release of the expired prefix);
+- station delete, flush of each TID after any batch in flight completes, and
+  re-enable.
+
+A host record, kept apart from the block's state, lists the frames never sent
+in enqueue order. Every message that arrives in a state that does not expect
+it (a header with no request, a completion that fails the tag check while its
+batch is in flight, a commit without an open) is an error.
+
+1.2 Properties
+~~~~~~~~~~~~~~
+
+The properties checked in every state are listed below.
+
+================================  ==================================================
+Property                          Check
+================================  ==================================================
+Ownership                         every descriptor is free or appears exactly once
+                                  in the chain of its own TID, outstanding exactly
+                                  when inside the segment of the batch record
+Data                              a new frame sent is the oldest frame never sent
+                                  apart from expired ones, and the walk reads the
+                                  descriptors and SNs the radio received
+Order                             SNs in use lie in ``[SSN, next SN)`` in chain
+                                  order, a batch is in SN order, retries go first
+Window                            next SN is at most the window past SSN, SSN is
+                                  the first retry and never moves backwards
+BlockAckReq                       the SSN after a walk passes every SN given up,
+                                  and a request never moves past a held frame
+Tags                              no repeated or wrong-tag completion is accepted
+Progress                          every busy flag and open request has an enabled
+                                  step that releases it
+================================  ==================================================
+
+1.3 Size
+~~~~~~~~
+
+The model size is given in the following table.
+
+========================  =======
+Parameter                 Value
+========================  =======
+Stations                  1
+TIDs                      2
+Radios                    2
+Descriptors (shared)      2
+SN space                  4
+Window                    2
+Retry limit               2
+Tag space                 2
+Batches held per radio    1
+========================  =======
+
+1.4 What It Leaves Out
+~~~~~~~~~~~~~~~~~~~~~~
+
+- Reset. A reset returns every table to the start state and the radios abandon
+  their batches, so it is an edge back to the start state and adds no state.
+  It was left out because it makes any progress property hold trivially.
+- Byte, MPDU and TXOP limits, which are covered by the nondeterministic batch
+  length, and the management class, which never expires.
+- A drain-to-idle progress property. With it, the liveness pass had not
+  finished after five minutes (3,140,919 states explored in 161 s, no error),
+  so the model checks the enabled-release invariant of 1.2 instead.
+- Three descriptors and two batches held per radio. A run at that size had
+  explored 2.6 million states with no error when it was stopped at five
+  minutes.
+
+2 Queue State Pipeline Model
+----------------------------
+
+2.1 Contents
+~~~~~~~~~~~~
+
+``model/qstate_pipe.m`` is a cycle model. One rule is one clock and takes at
+most one new operation (enqueue, open, commit or relink) into the pipeline. The
+tables are the queue state (front, retry end, send pointer, tail, empty), the
+link RAM, the slot banks (sequence and retry count of each slot), the free
+block set and the occupancy count of aud_ing. Positions are block and slot,
+with slot equal to the block size meaning the end of the block.
+
+The pipeline has three stages, listed below.
+
+=======  ==================================================================
+Stage    Action
+=======  ==================================================================
+S0       queue state RAM address
+S1       RAM output register, read-first against the write in S2
+S2       modify and write: queue state, link, slot, free list, events
+=======  ==================================================================
+
+The write stage forwards its result to both operations behind it on the same
+queue. Admission accepts an enqueue while the free block count exceeds the
+enqueues in the pipeline, which is the only stall. The lane build and the
+completion walk are single steps between clocks, because no pipeline
+operation touches the slots they read or write. The walk compacts survivors
+and unsent retries at a write cursor that starts at slot 0 of the front block
+and trails the read position, and the relink applies the rules of 4.
+
+The scheduler side holds the backlog flag and ring membership per queue, an
+event register from S2 and a two-stage ring update pipeline (read, write). A
+backlog event writes the flag and starts a join in the same cycle, the walker
+posts a leave for a member with no backlog, and a leave rechecks the flag in
+its write cycle.
+
+2.2 Properties
+~~~~~~~~~~~~~~
+
+The properties checked in every state are listed below. The slot and gap
+checks skip a queue whose walk has run and whose relink has not yet written.
+
+================================  ==================================================
+Property                          Check
+================================  ==================================================
+Block ownership                   every block is free or in exactly one chain, and
+                                  a free block has no link and no live slot
+Slot ownership                    a slot holds a frame exactly when it is queued
+                                  or outstanding, dead and unused tail slots hold
+                                  none, occupancy equals live frames plus enqueues
+                                  in the pipeline
+Data                              unsent frames are the next ones enqueued, in
+                                  order, and the lane sends them in that order
+Order                             live frames along the chain are in enqueue order
+Gap bound                         at most 2 x (slots per block - 1) dead slots, in
+                                  at most two blocks
+Ring                              a non-empty queue is a ring member or has its
+                                  join in flight
+Progress                          from every state the pipelines can drain, the
+                                  queue empty and the station leave its ring
+================================  ==================================================
+
+2.3 Size
+~~~~~~~~
+
+The model size is given in the following table.
+
+========================  =======
+Parameter                 Value
+========================  =======
+Queues                    1
+Blocks                    4
+Slots per block           2
+Admission limit           4
+Retry limit               2
+Enqueue sequence space    8
+========================  =======
+
+2.4 What It Leaves Out
+~~~~~~~~~~~~~~~~~~~~~~
+
+- A second queue. At two queues with an admission limit of 3 the run had
+  explored 2.9 million states with no error when it was stopped at five
+  minutes, so sharing of the free list between queues is not covered.
+- The free-block FIFO order and the fresh-block counter. The lowest free block
+  is handed out.
+- Slot bank arbitration and the write buffer, and the cycles of the lane build
+  and of the walk.
+- Freeing a run of blocks over several cycles. The model frees the run in the
+  relink's write cycle.
+
+3 Results
+---------
+
+The results below were produced by ``make model`` on an 8-thread machine.
+
+============  ======  ==========  ============  ========
+Model         Result  States      Rules fired   Time
+============  ======  ==========  ============  ========
+ba_protocol   pass    3,141,346   31,369,874    72 s
+qstate_pipe   pass    1,507,248   3,045,320     87 s
+============  ======  ==========  ============  ========
+
+4 Rules for the Specification
+-----------------------------
+
+The rules below were decided while writing the models, and each model checks
+them.
+
+4.1 Completion and Tags
+~~~~~~~~~~~~~~~~~~~~~~~
+
+1. The batch tag of a radio advances only on batches that carry at least one
+   MPDU. An empty batch header carries the current tag and does not advance it.
+2. Completions on a radio return in batch order. A radio may repeat only its
+   most recent completion, and only before it returns the next one.
+3. The tag is wider than log2(H + 1) bits, where H is the number of batches a
+   radio may hold without a completion. Under rules 1 and 2 every repeated or
+   wrong-tag completion is then rejected.
+4. A completion whose tag matches the batch in flight but whose start SN lies
+   after the last SN of the batch plus one (half-space rule) is walked as a
+   completion with no bitmap. Every MPDU of the batch fails and busy clears.
+   Discarding it instead would leave busy set for good, because the radio
+   sends no other completion for that batch.
+5. A completion that arrives while the station is deleting releases its whole
+   segment, the expired prefix included, with status FLUSHED and keeps
+   nothing. No BlockAckReq is raised for it.
+
+4.2 BlockAckReq
+~~~~~~~~~~~~~~~
+
+6. A BlockAckReq is pending per station-TID, set by any walk that gives up an
+   SN (expired frame with an SN, or retry limit). The request carries the SSN
+   read when it is sent, not when it was raised. That SSN never lies past a
+   frame still held, and it passes every SN given up.
+7. The aging sweep and the local completion of an empty batch release the
+   expired prefix through the same walk as a completion, so a retry that
+   expires moves the SSN and raises a BlockAckReq.
+
+4.3 Queue State Pipeline
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+8. With the RAM read in S0, its output registered in S1 and the write in S2,
+   the write stage forwards its result to the operations in both S1 and S0 on
+   the same queue, the newest match winning. Forwarding to the next operation
+   alone is not enough (counterexample 5.2).
+9. The write cursor of the walk starts at slot 0 of the front block, so no dead
+   slots are left ahead of the front.
+10. The relink uses the block of the last survivor written (L). If the walk
+    wrote none, L does not exist.
+11. If the relink finds no unsent frame (send pointer equal to the tail), it
+    frees every block after L and sets the retry end, the send pointer and the
+    tail to the cursor. With no survivor either, it frees the whole chain and
+    marks the queue empty. Both happen in the read-modify-write that observes
+    the condition, so an enqueue is ordered before it or after it.
+12. If the relink finds unsent frames and no survivor, the front, retry end and
+    send pointer all become the send pointer and every block before the
+    send-pointer block is freed.
+13. A position at the end of a block is stored as slot 0 of the next block
+    whenever that block exists. Commit normalises the send pointer it writes,
+    and an enqueue that links a new tail block moves a send pointer that
+    equals the old tail into the new block. Otherwise a full block holding
+    only the send pointer stays pinned, and with the cursor block the gap
+    reaches seven slots.
+14. Only blocks strictly between L and the send-pointer block are freed by a
+    relink with unsent frames, and one link write joins L to the send-pointer
+    block. The tail block and the send-pointer block are never freed except
+    under rule 11.
+
+4.4 Scheduler Ring
+~~~~~~~~~~~~~~~~~~
+
+15. The backlog flag is written in the cycle the event arrives, and the join
+    reads ring membership no earlier than the next cycle. A leave rechecks the
+    flag in its write cycle. With this order no join is lost, and the join
+    needs no bypass from the leave. The model shows that a join that tests
+    membership in its read stage is enough.
+
+5 Counterexamples and Directed Tests
+------------------------------------
+
+5.1 Repeated Completion After Empty Batches
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The first version of the BlockAck model advanced the tag on empty batches as
+well. The checker found that a repeated completion was accepted. Station s,
+TID 0, radio 1, tag space 4: a batch with one MPDU (SN 0, tag 0) is sent,
+three empty batches follow on radio 1 (tags 1 to 3), and the tag count wraps
+to 0. The completion of the first batch returns with nothing acknowledged, SN
+0 goes back as a retry, and the next batch sends it again with tag 0. A repeat
+of the first completion then matched that batch. Rules 1 to 3 remove the case.
+
+The directed test is as follows. Stimulus: on radio 1, station s, TID 0, send
+one batch with one MPDU (tag T, SN n), then answer 2^w - 1 batch requests
+with empty batches, where w is the tag width. Return the completion of tag T
+with no bitmap, let the retry of SN n go out in a new batch, then send the
+completion of tag T again. Expected outcome: the new batch carries tag T + 1,
+the repeat is drained as a protocol error with the error status set, the
+queue state, window and busy are unchanged, and the later genuine completion
+is processed normally.
+
+5.2 Stale Queue State Two Operations Behind
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With forwarding to the next operation only (``FORWARD_TWO`` false), the
+pipeline model fails block ownership after 83 states. An enqueue into an empty
+queue is followed, after one idle cycle, by a second enqueue to the same
+queue. The second one reads the queue state RAM in the cycle the first writes
+it, sees the queue empty, and starts a second chain in a new block. The first
+block is left in no chain and the first descriptor is lost.
+
+The directed test is as follows. Stimulus: with station-TID q empty, send
+enqueues to q in cycles n and n + 2 with no other queue state operation in
+cycle n + 1, then repeat with an operation on another queue in cycle n + 1.
+Expected outcome: both descriptors sit in slots 0 and 1 of one block, the
+free block count falls by one, and a batch sends both in enqueue order.
+
+5.3 Cases Settled While Writing the Models
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cases below were found by working the plan through the model before it
+ran, and the rules of 4.3 were written in to avoid them. Each needs a
+directed test. With four-slot blocks, every expected gap is at most six dead
+slots in at most two blocks.
+
+- Send pointer at the end of a full block (rule 13). Stimulus: fill blocks A
+  and B of station-TID q and put one frame in block C, send one batch taking
+  the eight frames of A and B, and fail one MPDU from A. Expected outcome: B
+  is freed, A links to C, the retry sits in A slot 0 and the next batch sends
+  it and then C slot 0, with three dead slots in A only.
+- Retries only after a walk (rule 11). Stimulus: fill blocks A and B (eight
+  frames), send one batch taking all eight and fail one MPDU from A. Expected
+  outcome: B is freed, the retry sits in A slot 0 and the next enqueue is
+  written to A slot 1.
+- Dead slots ahead of the front (rules 9 and 12). Stimulus: acknowledge every
+  MPDU of a batch so the front moves to send pointer slot 2, then send the next
+  batch of five new frames and fail all five. Expected outcome: the retries
+  are rewritten from slot 0 of the front block and no block holds dead slots
+  ahead of the first retry.
+- Relink racing an enqueue (rule 11). Stimulus: issue an enqueue to q in the
+  same cycle as, and in the cycle after, the relink that finds q with no
+  unsent frame. Expected outcome: the enqueue ordered first keeps the chain
+  and its frame is sent next, and the enqueue ordered after the empty reset
+  starts a new chain. No block is freed twice.
+- Invalid start SN (rule 4). Stimulus: for a batch with SNs 10 to 13 on radio
+  2, return a completion with the matching tag and start SN 20. Expected
+  outcome: all four MPDUs fail with retry count 1, busy clears, and the next
+  batch sends them again from SN 10.
