@@ -556,7 +556,9 @@ the same radio, in any order relative to other batches. It returns none for an
 empty batch. A completion matches when its station and TID have a batch in
 flight on that radio with the same tag. A completion that does not match, or
 whose number of beats disagrees with ``beats``, is drained, sets
-``IRQ_STATUS.PROTO_ERRr`` and changes nothing else.
+``IRQ_STATUS.PROTO_ERRr`` and changes nothing else. The tag check rejects a repeated
+or stale completion as long as fewer than 256 batches with MPDUs have been
+issued on the radio since the batch it names.
 
 A matching completion whose ``ssn`` lies after the queue's ``next_sn`` (the
 sequence number after the last new frame sent, ``(ssn - next_sn) mod 4096`` in 1

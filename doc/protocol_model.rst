@@ -215,8 +215,11 @@ them.
 
 1. The batch tag of a radio advances only on batches that carry at least one
    MPDU. An empty batch header carries the current tag and does not advance it.
-2. Completions on a radio return in batch order. A radio may repeat only its
-   most recent completion, and only before it returns the next one.
+2. The model returns completions on a radio in batch order, and a radio may
+   repeat only its most recent completion, before it returns the next one. The
+   block itself accepts completions of different station-TIDs in any order,
+   because each station-TID has one batch in flight and the tag check then
+   needs only rule 3.
 3. The tag is wider than log2(H + 1) bits, where H is the number of batches a
    radio may hold without a completion. Under rules 1 and 2 every repeated or
    wrong-tag completion is then rejected.
@@ -225,9 +228,12 @@ them.
    completion with no bitmap. Every MPDU of the batch fails and busy clears.
    Discarding it instead would leave busy set for good, because the radio
    sends no other completion for that batch.
-5. A completion that arrives while the station is deleting releases its whole
-   segment, the expired prefix included, with status FLUSHED and keeps
-   nothing. No BlockAckReq is raised for it.
+5. In the model a completion that arrives while the station is deleting
+   releases its whole segment, the expired prefix included, with status
+   FLUSHED and keeps nothing, and raises no BlockAckReq. The block instead
+   processes that completion normally and flushes the retries it keeps
+   afterwards. Both return every descriptor exactly once, but the model does
+   not explore the block's variant.
 
 4.2 BlockAckReq
 ~~~~~~~~~~~~~~~
