@@ -173,3 +173,138 @@ fields it owns. A lane captures what it needs at batch open. A delete pulses
 station fail, waits for ``del_drained``, flushes each TID after its batch in
 flight completes, resets its window state, and pulses ``del_done``. Counter events
 go to ``aud_csr`` through ``valid``/``ready`` ports.
+
+3. Storage
+==========
+
+3.1 RAMs
+--------
+
+Every RAM is reached through ``aud_ram_sp`` (one port) or ``aud_ram_1r1w`` (one
+read and one write port), which register the read data, so a read returns its
+word two cycles after the request. Arrays over 4,096 bits map to the PDK's SRAM
+and register-file macros in synthesis and stay in flops otherwise. The larger
+arrays are listed below.
+
+.. list-table:: Larger RAMs
+   :header-rows: 1
+   :widths: 16 24 12 48
+
+   * - Unit
+     - Array
+     - Type
+     - Use
+   * - aud_buf
+     - Slot banks, 4 x 2 halves of 2,048 x 117
+     - one port
+     - One slot position per bank, halves by block parity. A block read takes
+       the four banks of its half
+   * - aud_buf
+     - Link RAM, 16,384 x 14
+     - one port
+     - Next block of every block, halves by block parity
+   * - aud_buf
+     - Recycled blocks, 16,384 x 14
+     - 1R1W
+     - FIFO behind an 8-entry flop cache, used once the fresh count is spent
+   * - aud_buf
+     - Queue state, 8,192 entries
+     - 1R1W
+     - Read-modify-write pipeline with three stages of forwarding
+   * - aud_ing
+     - Occupancy, 8,192 x 17
+     - 1R1W
+     - Read-modify-write, +1 per admit and -n per release segment
+   * - aud_bat
+     - Window state, 8,192 entries
+     - 1R1W
+     - Window start, next SN, busy, BlockAckReq pending and the batch record
+   * - aud_atf
+     - Ring links and deficits, 12 x 1,024
+     - 1R1W
+     - One next-station pointer and one deficit per ring and station
+   * - aud_rcp
+     - Rate table, 3 x 1,024 x 45
+     - 1R1W
+     - Rate code and reciprocal per radio and station
+   * - aud_csr
+     - Counters, 4,096 x 144
+     - 1R1W
+     - Three 48-bit counters per station and AC
+
+3.2 Chains
+----------
+
+A queue is a chain of blocks. The queue state holds the front, the retry end,
+the send pointer and the tail as slot positions, with the retry, unsent and
+outstanding counts. A position at the end of a block is stored as slot 0 of
+the next block whenever that block exists, so a full block is never pinned by
+a pointer at its end and the gap stays within six slots. A commit normalises
+the send pointer, and an enqueue that links a new tail block moves a send
+pointer equal to the old tail.
+
+The completion walk writes kept slots at a cursor that starts at slot 0 of the
+front block. When the walk ends, the block of the last kept slot (``L``) is
+joined to the send-pointer block with one link write, and the blocks strictly
+between them are freed. With no unsent frame, every block after ``L`` is freed
+and the retry end, send pointer and tail are set to the cursor. With no kept
+slot either, the whole chain is freed and the queue is marked empty in the
+same read-modify-write. With unsent frames but no kept slot, the front, retry
+end and send pointer all become the send pointer, and every block before it is
+freed.
+
+The write stage of the queue-state pipeline forwards its result to the
+operations in both earlier stages on the same queue. Forwarding to the next
+operation alone loses a block when two enqueues reach an empty queue two
+cycles apart.
+
+4. Batch start
+==============
+
+A lane answers a request in the steps below. The figures are the cycles
+measured in the unit test of ``aud_agg`` with the real latencies of ``aud_rcp``,
+which gave 23 cycles to the first MPDU beat.
+
+.. list-table:: Batch start budget
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Step
+     - Cycles
+     - Notes
+   * - Candidate take
+     - 1 to 2
+     - Staged candidates are flops in ``aud_atf``
+   * - Window open, reader open and rate read, in parallel
+     - 6
+     - Test-and-set in ``aud_bat``, snapshot in ``aud_buf``
+   * - Byte budgets
+     - 7
+     - ``OP_BUDGET`` for the first MPDU and for the rest
+   * - Head block read
+     - 5
+     - Overlaps the budgets
+   * - Limit checks and header
+     - 4
+     - Three-stage check pipeline, then the output FIFO
+
+Each candidate passed over (its open fails, or its head frames are all expired)
+costs about 25 more cycles, because one open per context is outstanding.
+
+5. Flow control and progress
+============================
+
+Egress backpressure stalls only the sources of completion records: the
+admission of invalid or dropped descriptors, and the completion walk. A
+stalled walk holds the busy flag of its queue, so lanes skip that queue and
+keep serving others. Ingress stalls only for lossless descriptors when no
+block is free, or while the enqueue path is full. Free blocks always return
+once completions are taken, because releases never need a new block: the
+walk compacts in place. A radio that stops accepting MPDU beats stalls only
+its own lane.
+
+The busy flag of a queue is always released. A batch with MPDUs releases it at
+its completion, which the radio must return. A batch without MPDUs is completed
+at once. A completion with a matching tag and a bad start SN is processed as a
+completion without bitmap. A delete waits for busy like any other client, so it
+never runs beside a walk.
