@@ -195,12 +195,12 @@ arrays are listed below.
      - Type
      - Use
    * - aud_buf
-     - Slot banks, 4 x 2 halves of 2,048 x 117
+     - Slot banks, 4 x 2 halves of 8,192 x 117
      - one port
      - One slot position per bank, halves by block parity. A block read takes
        the four banks of its half
    * - aud_buf
-     - Link RAM, 16,384 x 14
+     - Link RAM, 2 halves of 8,192 x 14
      - one port
      - Next block of every block, halves by block parity
    * - aud_buf
@@ -220,9 +220,9 @@ arrays are listed below.
      - 1R1W
      - Window start, next SN, busy, BlockAckReq pending and the batch record
    * - aud_atf
-     - Ring links and deficits, 12 x 1,024
+     - Ring links and deficits, 3 radios x 4,096
      - 1R1W
-     - One next-station pointer and one deficit per ring and station
+     - One next-station pointer and one deficit per radio, AC and station
    * - aud_rcp
      - Rate table, 3 x 1,024 x 45
      - 1R1W
