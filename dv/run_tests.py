@@ -81,7 +81,8 @@ def run(group_dir, test, args):
     if not results.exists():
         return "no_results", f"no results ({output.strip()})", elapsed
 
-    cases = list(ElementTree.parse(results).iter("testcase"))
+    cases = [case for case in ElementTree.parse(results).iter("testcase")
+             if case.find("skipped") is None]
     failed = [case.get("name") for case in cases
               if case.find("failure") is not None or case.find("error") is not None]
     if not cases:
