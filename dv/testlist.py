@@ -143,3 +143,14 @@ TESTS += [
     top_test("top_target_airtime", "test_top_targets", seed=54, timeout=900,
              plusargs=("+target=airtime",)),
 ]
+
+TESTS += [
+    top_test("top_plan_cases", "test_top_plan_cases", seed=61, timeout=900,
+             plusargs=("+plan=main",)),
+    top_test("top_plan_cases_fairness", "test_top_plan_cases", seed=62, timeout=600,
+             plusargs=("+plan=fairness",)),
+    top_test("top_plan_latency", "test_top_plan_cases", seed=61, timeout=600,
+             plusargs=("+plan=latency",),
+             known_issue="first MPDU later than 40 cycles when a request passes over "
+                         "candidates whose head frames have expired"),
+]
