@@ -467,10 +467,13 @@ module aud_ing
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // The free count may already show the enqueue of three cycles ago, which
+  // is still pending here, so that one is not counted twice.
   logic [BLOCKN_W:0] blocks_left_r;
 
   always_ff @(posedge i_clk) begin
-    blocks_left_r <= (BLOCKN_W + 1)'(i_free_blocks) - (BLOCKN_W + 1)'(pending_r);
+    blocks_left_r <= (BLOCKN_W + 1)'(i_free_blocks) - (BLOCKN_W + 1)'(pending_r)
+        + (BLOCKN_W + 1)'(handshake_r[FREE_LAG-2]);
   end
 
   a_ing_stable :
