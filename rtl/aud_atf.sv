@@ -53,6 +53,7 @@ module aud_atf
   // Declarations
   // ==========================================================================
 
+  logic     [   US_W-1:0]                        now_r;
   logic                                          walk_init_done;
   logic                                          sta_init_done;
 
@@ -88,6 +89,11 @@ module aud_atf
 
   assign o_init_done = walk_init_done && sta_init_done;
 
+  // The time base is registered once for every TWT comparison
+  always_ff @(posedge i_clk) begin
+    now_r <= i_now_us;
+  end
+
   // ==========================================================================
   // Walker copy of the station entries
   // ==========================================================================
@@ -117,7 +123,7 @@ module aud_atf
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .o_init_done   (sta_init_done),
-      .i_now_us      (i_now_us),
+      .i_now_us      (now_r),
       .i_num_sta     (i_num_sta),
       .i_sta_wr_valid(i_sta_wr_valid),
       .i_sta_wr      (i_sta_wr),
@@ -144,7 +150,7 @@ module aud_atf
       .i_rst_n       (i_rst_n),
       .o_init_done   (walk_init_done),
       .i_ac_cfg      (i_ac_cfg),
-      .i_now_us      (i_now_us),
+      .i_now_us      (now_r),
       .i_cfg_wr_valid(cfg_wr_valid),
       .i_cfg_wr_sta  (cfg_wr_sta),
       .i_cfg_wr      (cfg_wr),
@@ -183,7 +189,7 @@ module aud_atf
   aud_atf_stage u_stage (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_now_us      (i_now_us),
+      .i_now_us      (now_r),
       .i_push_valid  (push_valid),
       .i_push_ring   (push_ring),
       .i_push        (push),

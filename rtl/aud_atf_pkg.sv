@@ -14,6 +14,7 @@ package aud_atf_pkg;
   localparam int WQ_W = WEIGHT_W + QUANTUM_W;
   localparam int BOUND_W = WQ_W + AIR_FRAC + 1;
   localparam int SUM_W = DEF_W + 1;
+  localparam int WALK_LAST = 5;  // decision stage of the walker
 
   function automatic logic [RING_W-1:0] ring_of(input logic [RADIO_W-1:0] radio,
                                                 input logic [AC_W-1:0] ac);
@@ -53,14 +54,6 @@ package aud_atf_pkg;
   } sta_state_t;
 
   localparam int STATE_BITS = $bits(sta_state_t);
-
-  // Backlog and TIM bits kept by the station pipeline
-  typedef struct packed {
-    logic [N_RADIO-1:0] tim;
-    logic [N_TID-1:0]   backlog;
-  } sta_word_t;
-
-  localparam int WORD_BITS = $bits(sta_word_t);
 
   // ==========================================================================
   // Ring state
@@ -107,11 +100,12 @@ package aud_atf_pkg;
   // One operation of the walker pipeline
   typedef struct packed {
     walk_op_e           kind;
-    logic [N_RADIO-1:0] radios;  // one radio except for joins
+    logic [N_RADIO-1:0] radios;    // one radio except for joins
     logic [RADIO_W-1:0] radio;
     logic [AC_W-1:0]    ac;
     logic [STA_W-1:0]   sta;
     logic [DEF_W-1:0]   delta;
+    logic               followed;  // successor issued from the link read
   } walk_op_t;
 
 endpackage

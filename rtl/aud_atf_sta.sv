@@ -1,5 +1,5 @@
 // ============================================================================
-// aud_atf_sta.sv  Station pipeline for commits, backlog and TWT
+// aud_atf_sta.sv  Station pipelines for backlog, commits and TWT
 // ============================================================================
 
 module aud_atf_sta
@@ -38,24 +38,31 @@ module aud_atf_sta
     output tim_rec_t o_tim
 );
 
-  localparam int LAST = 5;  // write stage
-  localparam int BL_DEPTH = 32;
-  localparam int CMD_DEPTH = 8;
-  localparam int OUT_DEPTH = 8;
-  localparam int STARVE = 63;
+  localparam int BLAST = 7;  // last stage of the commit pipeline
+  localparam int CMD_DEPTH = 16;
+  localparam int JOIN_DEPTH = 16;
+  localparam int TIM_DEPTH = 8;  // per bank, two banks
+  localparam int JOIN_W = $bits(join_t);
+  localparam int TIM_W = $bits(tim_rec_t);
 
   typedef enum logic [1:0] {
     SOP_NONE  = 2'd0,
     SOP_CMD   = 2'd1,
-    SOP_BL    = 2'd2,
-    SOP_SWEEP = 2'd3
+    SOP_SWEEP = 2'd2
   } sta_op_e;
 
   typedef struct packed {
+    logic               enable;
+    logic [N_RADIO-1:0] radios;
+    logic               sleep;
+  } flags_t;
+
+  typedef struct packed {
+    logic             valid;
     logic [STA_W-1:0] sta;
     logic [TID_W-1:0] tid;
     logic             nonempty;
-  } bl_evt_t;
+  } bl_op_t;
 
   typedef struct packed {
     logic [STA_W-1:0] sta;
@@ -65,89 +72,108 @@ module aud_atf_sta
   typedef struct packed {
     sta_op_e          kind;
     logic [STA_W-1:0] sta;
-    logic [TID_W-1:0] tid;
-    logic             nonempty;
-    sta_state_t       state;     // commits
+    sta_state_t       state;  // commits
   } sop_t;
 
   // ==========================================================================
   // Declarations
   // ==========================================================================
 
-  logic                                 init_done_r;
-  logic       [              STA_W-1:0] init_addr_r;
+  logic                                                           init_done_r;
+  logic       [               STA_W-1:0]                          init_addr_r;
+  logic                                                           init_wr;
 
-  logic                                 bl_empty;
-  logic                                 bl_full;
-  bl_evt_t                              bl_head;
-  logic                                 bl_pop;
-  logic                                 cmd_empty;
-  logic                                 cmd_full;
-  cmd_t                                 cmd_head;
-  logic                                 cmd_pop;
-  cmd_t                                 cmd_in;
-  logic       [ $clog2(BL_DEPTH+1)-1:0] bl_count_unused;
-  logic       [$clog2(CMD_DEPTH+1)-1:0] cmd_count;
-  logic                                 cmd_urgent;
-  logic                                 join_full_unused;
-  logic                                 tim_full_unused;
+  // Backlog path
+  bl_op_t     [                     4:0]                          aop_r;
+  logic       [                     4:3][              N_TID-1:0] aword_r;
+  logic       [                     2:1]                          aflag_fix_r;
+  flags_t     [                     2:1]                          aflag_val_r;
+  logic       [               N_TID-1:0]                          abl_rd;
+  flags_t                                                         aflags_rd;
+  logic       [               N_TID-1:0]                          a_old;
+  logic       [               N_TID-1:0]                          a_new;
+  flags_t                                                         a_flags;
+  logic                                                           a_we;
+  logic                                                           a_join;
+  join_t                                                          a_join_rec;
+  logic                                                           a_tim;
+  tim_rec_t                                                       a_tim_rec;
 
-  logic                                 join_push;
-  join_t                                join_in;
-  logic                                 join_empty;
-  logic       [$clog2(OUT_DEPTH+1)-1:0] join_count;
-  logic                                 tim_push;
-  tim_rec_t                             tim_in;
-  logic                                 tim_empty;
-  logic       [$clog2(OUT_DEPTH+1)-1:0] tim_count;
+  // Commit path
+  logic                                                           cmd_empty;
+  logic                                                           cmd_full;
+  cmd_t                                                           cmd_head;
+  cmd_t                                                           cmd_in;
+  logic                                                           cmd_pop;
+  logic       [ $clog2(CMD_DEPTH+1)-1:0]                          cmd_count_unused;
+  sop_t       [                 BLAST:0]                          bop_r;
+  sop_t                                                           issue;
+  logic                                                           brd_en_r;
+  logic       [               STA_W-1:0]                          brd_sta_r;
+  logic                                                           cmd_busy;
+  logic       [                     2:1]                          bfix_r;
+  logic       [                     2:1][              N_TID-1:0] bval_r;
+  logic       [               STA_W-1:0]                          sweep_sta_r;
+  logic       [              STAN_W-1:0]                          sweep_limit;
+  logic       [               N_TID-1:0]                          bbl_rd;
+  sta_state_t                                                     state_rd;
+  sta_state_t                                                     state_old;
+  sta_state_t                                                     state2;
+  sta_state_t                                                     state3_r;
+  sta_state_t                                                     state4_r;
+  logic       [               N_TID-1:0]                          b_before;
+  logic       [               N_TID-1:0]                          b_after;
+  logic                                                           b_same;
+  logic                                                           b_flags_we;
+  flags_t                                                         b_flags;
+  logic                                                           b_join;
+  join_t                                                          b_join_rec;
+  logic                                                           b_tim;
+  tim_rec_t                                                       b_tim_rec;
+  logic                                                           state_we;
+  logic       [               STA_W-1:0]                          state_waddr;
+  sta_state_t                                                     state_wdata;
+  logic                                                           twt_ended;
+  sta_state_t                                                     twt_state;
+  logic                                                           advance;
 
-  sop_t       [                 LAST:1] op_r;
-  sop_t                                 issue;
-  logic                                 issue_cmd;
-  logic                                 issue_bl;
-  logic                                 issue_sweep;
-  logic       [                    5:0] starve_r;
-  logic       [              STA_W-1:0] sweep_sta_r;
-  logic       [             STAN_W-1:0] sweep_limit;
-  logic       [                    3:0] pushing;
-  logic                                 room;
-  logic                                 cmd_busy;
-
-  sta_state_t                           state_rd;
-  sta_word_t                            word_rd;
-  sta_state_t                           state_old;
-  sta_word_t                            word_old;
-  sta_state_t                           state2;
-  sta_word_t                            word2;
-  logic                                 state_we;
-  logic       [              STA_W-1:0] state_waddr;
-  sta_state_t                           state_wdata;
-
-  // Stage data
-  sta_state_t                           state3_r;
-  sta_word_t                            word3_r;
-  logic       [               US_W-1:0] diff3_r;
-  sta_state_t                           state4_r;
-  sta_word_t                            word4_r;
-  logic                                 ended4_r;
-  logic       [               US_W-1:0] over4_r;
-  sta_state_t                           state5_r;
-  logic                                 ended5_r;
-  logic       [               US_W-1:0] step5_r;
-  logic       [               US_W-1:0] new_start;
-  logic                                 advance;
+  // Output queues
+  logic                                                           ajoin_empty;
+  logic                                                           ajoin_full;
+  join_t                                                          ajoin_head;
+  logic       [$clog2(JOIN_DEPTH+1)-1:0]                          ajoin_count_unused;
+  logic                                                           bjoin_empty;
+  logic                                                           bjoin_full_unused;
+  join_t                                                          bjoin_head;
+  logic       [$clog2(JOIN_DEPTH+1)-1:0]                          bjoin_count;
+  logic                                                           grant_b_r;
+  logic                                                           hold_r;
+  logic                                                           use_b;
+  logic       [                     1:0]                          tim_push;
+  tim_rec_t   [                     1:0]                          tim_data;
+  logic       [                     1:0]                          tim_full;
+  logic       [                     1:0]                          tim_empty;
+  tim_rec_t   [                     1:0]                          tim_head;
+  logic       [                     1:0][$clog2(TIM_DEPTH+1)-1:0] tim_count;
+  logic                                                           tim_wr_r;
+  logic                                                           tim_rd_r;
+  logic                                                           room;
 
   // ==========================================================================
   // Helpers
   // ==========================================================================
 
-  function automatic logic [5:0] lead_zeros(input logic [US_W-1:0] value);
-    logic [5:0] count;
-    count = 6'd32;
-    for (int b = 0; b < US_W; b++) begin
-      if (value[b]) count = 6'(US_W - 1 - b);
+  function automatic logic [N_AC-1:0] busy_acs(input logic [N_TID-1:0] backlog);
+    logic [N_AC-1:0] acs;
+    for (int a = 0; a < N_AC; a++) begin
+      acs[a] = backlog[ac_tid(AC_W'(a), 1'b0)] || backlog[ac_tid(AC_W'(a), 1'b1)];
     end
-    return count;
+    return acs;
+  endfunction
+
+  function automatic logic [N_RADIO-1:0] tim_of(input logic [N_RADIO-1:0] radios, input logic sleep,
+                                                input logic [N_TID-1:0] backlog);
+    return radios & {N_RADIO{sleep && backlog != '0}};
   endfunction
 
   // ==========================================================================
@@ -164,26 +190,133 @@ module aud_atf_sta
     end
   end
 
+  assign init_wr     = !init_done_r;
   assign o_init_done = init_done_r;
 
   // ==========================================================================
-  // Input queues
+  // RAMs
   // ==========================================================================
 
-  aud_fifo #(
-      .DEPTH(BL_DEPTH),
-      .WIDTH($bits(bl_evt_t))
-  ) u_bl_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (i_bl_valid),
-      .i_data ({i_bl_queue, i_bl_nonempty}),
-      .o_full (bl_full),
-      .i_pop  (bl_pop),
-      .o_data (bl_head),
-      .o_empty(bl_empty),
-      .o_count(bl_count_unused)
+  // The backlog path owns the backlog word and writes a second copy for the
+  // commit path to read. The commit path owns the station state and writes
+  // its flags for the backlog path. Each array thus has a single writer.
+  aud_ram_1r1w #(
+      .DEPTH(N_STA),
+      .WIDTH(N_TID)
+  ) u_backlog_a (
+      .i_clk    (i_clk),
+      .i_rd_en  (aop_r[0].valid),
+      .i_rd_addr(aop_r[0].sta),
+      .o_rd_data(abl_rd),
+      .i_wr_en  (init_wr || a_we),
+      .i_wr_addr(init_wr ? init_addr_r : aop_r[2].sta),
+      .i_wr_data(init_wr ? '0 : a_new)
   );
+
+  aud_ram_1r1w #(
+      .DEPTH(N_STA),
+      .WIDTH(N_TID)
+  ) u_backlog_b (
+      .i_clk    (i_clk),
+      .i_rd_en  (brd_en_r),
+      .i_rd_addr(brd_sta_r),
+      .o_rd_data(bbl_rd),
+      .i_wr_en  (init_wr || a_we),
+      .i_wr_addr(init_wr ? init_addr_r : aop_r[2].sta),
+      .i_wr_data(init_wr ? '0 : a_new)
+  );
+
+  aud_ram_1r1w #(
+      .DEPTH(N_STA),
+      .WIDTH($bits(flags_t))
+  ) u_flags (
+      .i_clk    (i_clk),
+      .i_rd_en  (aop_r[0].valid),
+      .i_rd_addr(aop_r[0].sta),
+      .o_rd_data(aflags_rd),
+      .i_wr_en  (init_wr || b_flags_we),
+      .i_wr_addr(init_wr ? init_addr_r : bop_r[2].sta),
+      .i_wr_data(init_wr ? '0 : b_flags)
+  );
+
+  aud_ram_1r1w #(
+      .DEPTH(N_STA),
+      .WIDTH(STATE_BITS)
+  ) u_state (
+      .i_clk    (i_clk),
+      .i_rd_en  (brd_en_r),
+      .i_rd_addr(brd_sta_r),
+      .o_rd_data(state_rd),
+      .i_wr_en  (init_wr || state_we),
+      .i_wr_addr(init_wr ? init_addr_r : state_waddr),
+      .i_wr_data(init_wr ? '0 : state_wdata)
+  );
+
+  // ==========================================================================
+  // Backlog path
+  // ==========================================================================
+
+  // One event per cycle, never held back. Flag writes of the commit path
+  // after the read are recorded with the event.
+  always_ff @(posedge i_clk) begin
+    aop_r[0].valid    <= i_rst_n && i_bl_valid;
+    aop_r[0].sta      <= i_bl_queue[QUEUE_W-1:TID_W];
+    aop_r[0].tid      <= i_bl_queue[TID_W-1:0];
+    aop_r[0].nonempty <= i_bl_nonempty;
+    for (int k = 1; k <= 4; k++) begin
+      aop_r[k] <= aop_r[k-1];
+      if (!i_rst_n) aop_r[k].valid <= 1'b0;
+    end
+    aword_r[3] <= a_new;
+    aword_r[4] <= aword_r[3];
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 1; k <= 2; k++) begin
+      logic   fix;
+      flags_t value;
+      fix   = (k == 1) ? 1'b0 : aflag_fix_r[k-1];
+      value = (k == 1) ? '0 : aflag_val_r[k-1];
+      if (b_flags_we && bop_r[2].sta == aop_r[k-1].sta) begin
+        fix   = 1'b1;
+        value = b_flags;
+      end
+      aflag_fix_r[k] <= fix;
+      aflag_val_r[k] <= value;
+    end
+  end
+
+  always_comb begin
+    logic [AC_W-1:0] ac;
+    logic [N_AC-1:0] acs;
+    a_old = abl_rd;
+    if (aop_r[4].valid && aop_r[4].sta == aop_r[2].sta) a_old = aword_r[4];
+    if (aop_r[3].valid && aop_r[3].sta == aop_r[2].sta) a_old = aword_r[3];
+    a_flags = aflag_fix_r[2] ? aflag_val_r[2] : aflags_rd;
+    if (b_flags_we && bop_r[2].sta == aop_r[2].sta) a_flags = b_flags;
+
+    a_new = a_old;
+    a_new[aop_r[2].tid] = aop_r[2].nonempty;
+    ac = tid_to_ac(aop_r[2].tid);
+    acs = busy_acs(a_old);
+
+    a_join = a_we && aop_r[2].nonempty && !acs[ac] && a_flags.enable && a_flags.radios != '0;
+    a_join_rec.sta = aop_r[2].sta;
+    a_join_rec.acs = N_AC'(1) << ac;
+    a_join_rec.radios = a_flags.radios;
+
+    // A commit of the same station in this cycle reports the change of both
+    a_tim_rec.sta = aop_r[2].sta;
+    a_tim_rec.value = tim_of(a_flags.radios, a_flags.sleep, a_new);
+    a_tim_rec.change = tim_of(a_flags.radios, a_flags.sleep, a_old) ^ a_tim_rec.value;
+  end
+
+  assign a_we  = aop_r[2].valid;
+  assign a_tim = a_we && a_tim_rec.change != '0 && !b_same;
+
+  // ==========================================================================
+  // Commit path
+  // ==========================================================================
 
   always_comb begin
     cmd_in                          = '0;
@@ -209,21 +342,16 @@ module aud_atf_sta
       .i_pop  (cmd_pop),
       .o_data (cmd_head),
       .o_empty(cmd_empty),
-      .o_count(cmd_count)
+      .o_count(cmd_count_unused)
   );
 
-  // ==========================================================================
-  // Issue
-  // ==========================================================================
-
-  // Commits and backlog events follow each other on one station through the
-  // forwarding of stage 2. Only the TWT sweep, which writes late, waits for
-  // the station to leave the pipeline.
-  function automatic logic in_flight(input sop_t [LAST:1] ops, input logic [STA_W-1:0] sta,
+  // A commit waits for a sweep of its station, and a sweep for every
+  // operation on its station, because the sweep writes late.
+  function automatic logic in_flight(input sop_t [BLAST:0] ops, input logic [STA_W-1:0] sta,
                                      input logic sweeps_only);
     logic hit;
     hit = 1'b0;
-    for (int k = 1; k <= LAST; k++) begin
+    for (int k = 0; k <= BLAST; k++) begin
       if (ops[k].kind != SOP_NONE && (!sweeps_only || ops[k].kind == SOP_SWEEP) &&
           ops[k].sta == sta) begin
         hit = 1'b1;
@@ -232,322 +360,314 @@ module aud_atf_sta
     return hit;
   endfunction
 
-  // Output queue room for the operations that may still push
+  // Room in the output queues for the commits that may still push
   always_comb begin
+    logic [2:0] pushing;
     pushing  = '0;
     cmd_busy = 1'b0;
-    for (int k = 1; k <= 2; k++) begin
-      if (op_r[k].kind == SOP_CMD || op_r[k].kind == SOP_BL) pushing = pushing + 1'b1;
+    for (int k = 0; k <= 2; k++) begin
+      if (bop_r[k].kind == SOP_CMD) pushing = pushing + 1'b1;
     end
-    for (int k = 1; k <= LAST; k++) begin
-      if (op_r[k].kind == SOP_CMD) cmd_busy = 1'b1;
+    for (int k = 0; k <= BLAST; k++) begin
+      if (bop_r[k].kind == SOP_CMD) cmd_busy = 1'b1;
     end
-    room = (32'(join_count) + 32'(pushing) < OUT_DEPTH) &&
-        (32'(tim_count) + 32'(pushing) < OUT_DEPTH);
+    room = 32'(bjoin_count) + 32'(pushing) < JOIN_DEPTH &&
+        32'(tim_count[0]) + 32'(tim_count[1]) + 32'(pushing) + 4 <= 2 * TIM_DEPTH;
   end
 
   assign sweep_limit = (i_num_sta == '0 || i_num_sta > STAN_W'(N_STA)) ? STAN_W'(N_STA) : i_num_sta;
 
   always_comb begin
     logic cmd_ok;
-    logic bl_ok;
     logic sweep_ok;
-    cmd_ok   = init_done_r && !cmd_empty && room && !in_flight(op_r, cmd_head.sta, 1'b1);
-    bl_ok    = init_done_r && !bl_empty && room && !in_flight(op_r, bl_head.sta, 1'b1);
-    sweep_ok = init_done_r && !in_flight(op_r, sweep_sta_r, 1'b0);
-
-    issue_cmd   = 1'b0;
-    issue_bl    = 1'b0;
-    issue_sweep = 1'b0;
-    if (sweep_ok && starve_r == 6'(STARVE)) begin
-      issue_sweep = 1'b1;
-    end else if (cmd_ok && (cmd_urgent || !bl_ok)) begin
-      issue_cmd = 1'b1;
-    end else if (bl_ok) begin
-      issue_bl = 1'b1;
-    end else if (sweep_ok) begin
-      issue_sweep = 1'b1;
-    end
-
-    issue = '0;
-    if (issue_cmd) begin
+    cmd_ok   = init_done_r && !cmd_empty && room && !in_flight(bop_r, cmd_head.sta, 1'b1);
+    sweep_ok = init_done_r && !in_flight(bop_r, sweep_sta_r, 1'b0);
+    issue    = '0;
+    if (cmd_ok) begin
       issue.kind  = SOP_CMD;
       issue.sta   = cmd_head.sta;
       issue.state = cmd_head.state;
-    end else if (issue_bl) begin
-      issue.kind     = SOP_BL;
-      issue.sta      = bl_head.sta;
-      issue.tid      = bl_head.tid;
-      issue.nonempty = bl_head.nonempty;
-    end else if (issue_sweep) begin
+    end else if (sweep_ok) begin
       issue.kind = SOP_SWEEP;
       issue.sta  = sweep_sta_r;
     end
   end
 
-  // Backlog events go first, because the buffer cannot hold them back. Commits
-  // are slower than one every other cycle and pass when their queue fills.
-  assign cmd_urgent = 32'(cmd_count) >= CMD_DEPTH / 2;
-
-  assign cmd_pop = issue_cmd;
-  assign bl_pop = issue_bl;
+  assign cmd_pop = issue.kind == SOP_CMD;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      starve_r    <= '0;
       sweep_sta_r <= '0;
-    end else begin
-      if (issue_sweep) begin
-        starve_r    <= '0;
-        sweep_sta_r <= (STAN_W'(sweep_sta_r) + 1'b1 >= sweep_limit) ? '0 : sweep_sta_r + 1'b1;
-      end else if (init_done_r && starve_r != 6'(STARVE)) begin
-        starve_r <= starve_r + 1'b1;
-      end
+    end else if (issue.kind == SOP_SWEEP) begin
+      sweep_sta_r <= (STAN_W'(sweep_sta_r) + 1'b1 >= sweep_limit) ? '0 : sweep_sta_r + 1'b1;
     end
+  end
+
+  // The read address has a register of its own, so that the load of the RAM
+  // inputs stays off the issue checks. It holds while idle, which keeps
+  // synthesis from merging it with the operation register.
+  always_ff @(posedge i_clk) begin
+    brd_en_r <= i_rst_n && issue.kind != SOP_NONE;
+    if (issue.kind != SOP_NONE) brd_sta_r <= issue.sta;
   end
 
   always_ff @(posedge i_clk) begin
-    op_r[1] <= issue;
-    for (int k = 2; k <= LAST; k++) op_r[k] <= op_r[k-1];
+    bop_r[0] <= issue;
+    for (int k = 1; k <= BLAST; k++) bop_r[k] <= bop_r[k-1];
     if (!i_rst_n) begin
-      for (int k = 1; k <= LAST; k++) op_r[k].kind <= SOP_NONE;
+      for (int k = 0; k <= BLAST; k++) bop_r[k].kind <= SOP_NONE;
     end
   end
 
-  // ==========================================================================
-  // RAMs
-  // ==========================================================================
-
-  // Commits write the entry in stage 2 and the sweep in stage 5. A sweep
-  // never writes while a commit is in flight, so the two never meet.
-  always_comb begin
-    state_we    = 1'b0;
-    state_waddr = op_r[2].sta;
-    state_wdata = state2;
-    if (op_r[2].kind == SOP_CMD) begin
-      state_we = 1'b1;
-    end else if (op_r[LAST].kind == SOP_SWEEP && advance) begin
-      state_we                    = 1'b1;
-      state_waddr                 = op_r[LAST].sta;
-      state_wdata                 = state5_r;
-      state_wdata.sched.twt_start = new_start;
+  // Backlog writes after the read
+  always_ff @(posedge i_clk) begin
+    for (int k = 1; k <= 2; k++) begin
+      logic             fix;
+      logic [N_TID-1:0] value;
+      fix   = (k == 1) ? 1'b0 : bfix_r[k-1];
+      value = (k == 1) ? '0 : bval_r[k-1];
+      if (a_we && aop_r[2].sta == bop_r[k-1].sta) begin
+        fix   = 1'b1;
+        value = a_new;
+      end
+      bfix_r[k] <= fix;
+      bval_r[k] <= value;
     end
   end
 
-  aud_ram_1r1w #(
-      .DEPTH(N_STA),
-      .WIDTH(STATE_BITS)
-  ) u_state (
-      .i_clk    (i_clk),
-      .i_rd_en  (issue.kind != SOP_NONE),
-      .i_rd_addr(issue.sta),
-      .o_rd_data(state_rd),
-      .i_wr_en  (!init_done_r || state_we),
-      .i_wr_addr(init_done_r ? state_waddr : init_addr_r),
-      .i_wr_data(init_done_r ? state_wdata : '0)
-  );
-
-  aud_ram_1r1w #(
-      .DEPTH(N_STA),
-      .WIDTH(WORD_BITS)
-  ) u_word (
-      .i_clk    (i_clk),
-      .i_rd_en  (issue.kind != SOP_NONE),
-      .i_rd_addr(issue.sta),
-      .o_rd_data(word_rd),
-      .i_wr_en  (!init_done_r || op_r[2].kind == SOP_CMD || op_r[2].kind == SOP_BL),
-      .i_wr_addr(init_done_r ? op_r[2].sta : init_addr_r),
-      .i_wr_data(init_done_r ? word2 : '0)
-  );
-
-  // ==========================================================================
-  // Stage 2: new entry, backlog, joins and TIM
-  // ==========================================================================
-
-  // The RAM read missed the writes of the two operations ahead
+  // The state read missed the commits of the two operations ahead
   always_comb begin
     state_old = state_rd;
-    word_old  = word_rd;
-    if (op_r[4].kind == SOP_CMD && op_r[4].sta == op_r[2].sta) state_old = state4_r;
-    if (op_r[3].kind == SOP_CMD && op_r[3].sta == op_r[2].sta) state_old = state3_r;
-    if ((op_r[4].kind == SOP_CMD || op_r[4].kind == SOP_BL) && op_r[4].sta == op_r[2].sta) begin
-      word_old = word4_r;
-    end
-    if ((op_r[3].kind == SOP_CMD || op_r[3].kind == SOP_BL) && op_r[3].sta == op_r[2].sta) begin
-      word_old = word3_r;
+    if (bop_r[4].kind == SOP_CMD && bop_r[4].sta == bop_r[2].sta) state_old = state4_r;
+    if (bop_r[3].kind == SOP_CMD && bop_r[3].sta == bop_r[2].sta) state_old = state3_r;
+
+    b_after  = bfix_r[2] ? bval_r[2] : bbl_rd;
+    b_before = b_after;
+    if (b_same) begin
+      b_before = a_old;
+      b_after  = a_new;
     end
   end
+
+  assign b_same         = a_we && aop_r[2].sta == bop_r[2].sta && bop_r[2].kind == SOP_CMD;
+  assign b_flags_we     = bop_r[2].kind == SOP_CMD;
+  assign b_flags.enable = bop_r[2].state.sched.enable;
+  assign b_flags.radios = bop_r[2].state.sched.radios;
+  assign b_flags.sleep  = bop_r[2].state.sched.sleep;
 
   always_comb begin
-    logic [   N_AC-1:0] acs;
     logic [N_RADIO-1:0] added;
-    logic [   AC_W-1:0] ac;
-    sop_t               op;
-    op     = op_r[2];
-    state2 = state_old;
-    word2  = word_old;
-    acs    = '0;
-    for (int a = 0; a < N_AC; a++) begin
-      acs[a] = word_old.backlog[ac_tid(AC_W'(a), 1'b0)] || word_old.backlog[ac_tid(AC_W'(a), 1'b1)];
+    state2 = (bop_r[2].kind == SOP_CMD) ? bop_r[2].state : state_old;
+
+    if (!bop_r[2].state.sched.enable) begin
+      added = '0;
+    end else if (!state_old.sched.enable) begin
+      added = bop_r[2].state.sched.radios;
+    end else begin
+      added = bop_r[2].state.sched.radios & ~state_old.sched.radios;
     end
-    ac          = tid_to_ac(op.tid);
-    added       = '0;
+    b_join_rec.sta = bop_r[2].sta;
+    b_join_rec.acs = busy_acs(b_after);
+    b_join_rec.radios = added;
+    b_join = b_flags_we && added != '0 && b_join_rec.acs != '0;
 
-    join_push   = 1'b0;
-    join_in     = '0;
-    join_in.sta = op.sta;
-
-    case (op.kind)
-      SOP_CMD: begin
-        state2 = op.state;
-        if (!op.state.sched.enable) begin
-          added = '0;
-        end else if (!state_old.sched.enable) begin
-          added = op.state.sched.radios;
-        end else begin
-          added = op.state.sched.radios & ~state_old.sched.radios;
-        end
-        join_push      = added != '0 && acs != '0;
-        join_in.acs    = acs;
-        join_in.radios = added;
-      end
-      SOP_BL: begin
-        word2.backlog[op.tid] = op.nonempty;
-        join_push = op.nonempty && !acs[ac] && state_old.sched.enable &&
-            state_old.sched.radios != '0;
-        join_in.acs = N_AC'(1) << ac;
-        join_in.radios = state_old.sched.radios;
-      end
-      default: ;
-    endcase
-
-    word2.tim     = state2.sched.radios & {N_RADIO{state2.sched.sleep && word2.backlog != '0}};
-    tim_push      = (op.kind == SOP_CMD || op.kind == SOP_BL) && word2.tim != word_old.tim;
-    tim_in.sta    = op.sta;
-    tim_in.change = word2.tim ^ word_old.tim;
-    tim_in.value  = word2.tim;
+    b_tim_rec.sta = bop_r[2].sta;
+    b_tim_rec.value = tim_of(b_flags.radios, b_flags.sleep, b_after);
+    b_tim_rec.change = tim_of(state_old.sched.radios, state_old.sched.sleep, b_before) ^
+        b_tim_rec.value;
+    b_tim = b_flags_we && b_tim_rec.change != '0;
   end
-
-  // ==========================================================================
-  // Stages 3 to 5: TWT advance
-  // ==========================================================================
 
   always_ff @(posedge i_clk) begin
     state3_r <= state2;
-    word3_r  <= word2;
-    diff3_r  <= i_now_us - state_old.sched.twt_start;
     state4_r <= state3_r;
-    word4_r  <= word3_r;
-    state5_r <= state4_r;
   end
 
-  // Once a period has ended the start moves by the largest power-of-two
-  // multiple of the interval that stays behind the current time, so that a
-  // start far in the past catches up within a few sweep passes.
-  always_ff @(posedge i_clk) begin
-    logic [US_W:0] over;
-    over = {1'b0, diff3_r} - {1'b0, state3_r.sched.twt_duration};
-    over4_r <= over[US_W-1:0];
-    ended4_r <= op_r[3].kind == SOP_SWEEP && state3_r.sched.twt_duration != '0 &&
-        state3_r.twt_interval != '0 && !diff3_r[US_W-1] && !over[US_W];
-  end
+  // ==========================================================================
+  // TWT advance
+  // ==========================================================================
 
-  always_ff @(posedge i_clk) begin
-    logic [5:0] zeros_over;
-    logic [5:0] zeros_interval;
-    logic [5:0] shift;
-    zeros_over     = lead_zeros(over4_r);
-    zeros_interval = lead_zeros(state4_r.twt_interval);
-    shift          = (zeros_interval > zeros_over + 6'd1) ? zeros_interval - zeros_over - 6'd1 : '0;
-    ended5_r <= ended4_r;
-    step5_r  <= state4_r.twt_interval << shift;
-  end
-
-  assign new_start      = state5_r.sched.twt_start + step5_r;
+  aud_atf_twt u_twt (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_now_us(i_now_us),
+      .i_valid (bop_r[2].kind == SOP_SWEEP),
+      .i_state (state_old),
+      .o_ended (twt_ended),
+      .o_state (twt_state)
+  );
 
   // A sweep result is dropped while a commit is on its way, because the
   // walker copy has already been written with the committed entry.
-  assign advance        = ended5_r && !i_sta_wr_valid && cmd_empty && !cmd_busy;
+  assign advance = twt_ended && bop_r[BLAST].kind == SOP_SWEEP && !i_sta_wr_valid && cmd_empty &&
+      !cmd_busy;
 
-  assign o_cfg_wr_valid = op_r[LAST].kind == SOP_SWEEP && advance;
-  assign o_cfg_wr_sta   = op_r[LAST].sta;
+  always_comb begin
+    state_we    = 1'b0;
+    state_waddr = bop_r[2].sta;
+    state_wdata = state2;
+    if (bop_r[2].kind == SOP_CMD) begin
+      state_we = 1'b1;
+    end else if (advance) begin
+      state_we    = 1'b1;
+      state_waddr = bop_r[BLAST].sta;
+      state_wdata = twt_state;
+    end
+  end
+
+  assign o_cfg_wr_valid = advance;
+  assign o_cfg_wr_sta   = bop_r[BLAST].sta;
   assign o_cfg_wr       = state_wdata.sched;
 
   // ==========================================================================
-  // Output queues
+  // Join queues
   // ==========================================================================
 
   aud_fifo #(
-      .DEPTH(OUT_DEPTH),
-      .WIDTH($bits(join_t))
-  ) u_join_fifo (
+      .DEPTH(JOIN_DEPTH),
+      .WIDTH(JOIN_W)
+  ) u_ajoin_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (join_push),
-      .i_data (join_in),
-      .o_full (join_full_unused),
-      .i_pop  (i_join_ready && !join_empty),
-      .o_data (o_join),
-      .o_empty(join_empty),
-      .o_count(join_count)
+      .i_push (a_join),
+      .i_data (a_join_rec),
+      .o_full (ajoin_full),
+      .i_pop  (i_join_ready && o_join_valid && !use_b),
+      .o_data (ajoin_head),
+      .o_empty(ajoin_empty),
+      .o_count(ajoin_count_unused)
   );
 
   aud_fifo #(
-      .DEPTH(OUT_DEPTH),
-      .WIDTH($bits(tim_rec_t))
-  ) u_tim_fifo (
+      .DEPTH(JOIN_DEPTH),
+      .WIDTH(JOIN_W)
+  ) u_bjoin_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (tim_push),
-      .i_data (tim_in),
-      .o_full (tim_full_unused),
-      .i_pop  (i_tim_ready && !tim_empty),
-      .o_data (o_tim),
-      .o_empty(tim_empty),
-      .o_count(tim_count)
+      .i_push (b_join),
+      .i_data (b_join_rec),
+      .o_full (bjoin_full_unused),
+      .i_pop  (i_join_ready && o_join_valid && use_b),
+      .o_data (bjoin_head),
+      .o_empty(bjoin_empty),
+      .o_count(bjoin_count)
   );
 
-  assign o_join_valid = !join_empty;
-  assign o_tim_valid  = !tim_empty;
+  // Backlog joins go first, because that path cannot wait. A join of several
+  // ACs is held until it is taken, so the choice only changes between
+  // transfers.
+  always_comb begin
+    if (hold_r) use_b = grant_b_r;
+    else use_b = ajoin_empty;
+  end
+
+  assign o_join_valid = use_b ? !bjoin_empty : !ajoin_empty;
+  assign o_join       = use_b ? bjoin_head : ajoin_head;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_r    <= 1'b0;
+      grant_b_r <= 1'b0;
+    end else begin
+      hold_r <= o_join_valid && !i_join_ready;
+      if (o_join_valid) grant_b_r <= use_b;
+    end
+  end
+
+  // ==========================================================================
+  // TIM queue
+  // ==========================================================================
+
+  // Two banks written and read in turn keep the records in order while both
+  // paths push in the same cycle.
+  always_comb begin
+    tim_rec_t first;
+    first               = a_tim ? a_tim_rec : b_tim_rec;
+    tim_push            = '0;
+    tim_data            = '0;
+    tim_push[tim_wr_r]  = a_tim || b_tim;
+    tim_data[tim_wr_r]  = first;
+    tim_push[!tim_wr_r] = a_tim && b_tim;
+    tim_data[!tim_wr_r] = b_tim_rec;
+  end
+
+  for (genvar k = 0; k < 2; k++) begin : g_tim_bank
+    aud_fifo #(
+        .DEPTH(TIM_DEPTH),
+        .WIDTH(TIM_W)
+    ) u_tim_fifo (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_push (tim_push[k]),
+        .i_data (tim_data[k]),
+        .o_full (tim_full[k]),
+        .i_pop  (i_tim_ready && o_tim_valid && tim_rd_r == 1'(k)),
+        .o_data (tim_head[k]),
+        .o_empty(tim_empty[k]),
+        .o_count(tim_count[k])
+    );
+  end
+
+  assign o_tim_valid = !tim_empty[tim_rd_r];
+  assign o_tim       = tim_head[tim_rd_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tim_wr_r <= 1'b0;
+      tim_rd_r <= 1'b0;
+    end else begin
+      if (a_tim != b_tim) tim_wr_r <= !tim_wr_r;
+      if (i_tim_ready && o_tim_valid) tim_rd_r <= !tim_rd_r;
+    end
+  end
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  a_bl_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bl_valid |-> !bl_full || bl_pop)
-  else $error("aud_atf_sta: backlog event queue overflow");
-
   a_cmd_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sta_wr_valid |-> !cmd_full || cmd_pop)
   else $error("aud_atf_sta: commit queue overflow");
 
-  a_join_room :
+  a_ajoin_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      join_push |-> 32'(join_count) < OUT_DEPTH || (i_join_ready && !join_empty))
-  else $error("aud_atf_sta: join queue overflow");
+      a_join |-> !ajoin_full || (i_join_ready && o_join_valid && !use_b))
+  else $error("aud_atf_sta: backlog join queue overflow");
 
-  a_tim_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      tim_push |-> 32'(tim_count) < OUT_DEPTH || (i_tim_ready && !tim_empty))
-  else $error("aud_atf_sta: TIM queue overflow");
+  a_bjoin_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_join |-> 32'(bjoin_count) < JOIN_DEPTH)
+  else $error("aud_atf_sta: commit join queue overflow");
 
-  a_no_commit_in_init :
+  for (genvar k = 0; k < 2; k++) begin : g_tim_check
+    a_tim_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        tim_push[k] |-> !tim_full[k] || (i_tim_ready && o_tim_valid && tim_rd_r == 1'(k)))
+    else $error("aud_atf_sta: TIM queue overflow");
+  end
+
+  a_no_event_in_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !init_done_r |-> !i_sta_wr_valid && !i_bl_valid)
   else $error("aud_atf_sta: commit or backlog event during the init sweep");
 
   a_sweep_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue.kind != SOP_NONE |-> !in_flight(
-      op_r, issue.sta, issue.kind != SOP_SWEEP
+      bop_r, issue.sta, issue.kind != SOP_SWEEP
   ))
   else $error("aud_atf_sta: operation issued beside a sweep of its station");
 
-  a_step_behind :
+  a_join_handshake :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      op_r[LAST].kind == SOP_SWEEP && ended5_r |-> step5_r != '0)
-  else $error("aud_atf_sta: TWT advance of zero");
+      o_join_valid && !i_join_ready |=> o_join_valid && $stable(
+      o_join
+  ))
+  else $error("aud_atf_sta: join request changed before it was taken");
+
+  a_state_one_writer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(bop_r[2].kind == SOP_CMD && twt_ended && bop_r[BLAST].kind == SOP_SWEEP && advance))
+  else $error("aud_atf_sta: commit and TWT advance write the state in one cycle");
 `endif
 
 endmodule

@@ -1,5 +1,5 @@
 // ============================================================================
-// aud_atf_walk.sv  Ring walker, ring updates and deficit arithmetic
+// aud_atf_walk.sv  Ring walker issue and ring state
 // ============================================================================
 
 module aud_atf_walk
@@ -53,9 +53,9 @@ module aud_atf_walk
     output logic    [ DEF_W-1:0]                        o_upd_deficit
 );
 
-  localparam int DEPTH = N_AC * N_STA;
-  localparam int LAST = 4;  // write stage
+  localparam int LAST = WALK_LAST;
   localparam int UPD_W = $bits(def_upd_t);
+  localparam int PEND_W = 3;
 
   // Arrays read with a ring or radio number span every code of that number,
   // so that no read can pass their end
@@ -66,290 +66,150 @@ module aud_atf_walk
   // Declarations
   // ==========================================================================
 
-  // Init sweep
-  logic                                   init_done_r;
-  logic        [RINGA_W-1:0]              init_addr_r;
-  logic                                   init_wr;
+  logic                                  init_done;
 
-  // RAM ports
-  logic                                   rd_en;
-  logic        [RINGA_W-1:0]              rd_addr;
-  logic        [  STA_W-1:0]              rd_sta;
-  def_entry_t  [ RADIOS-1:0]              def_rd;
-  logic        [ RADIOS-1:0][  STA_W-1:0] next_rd;
-  sched_t                                 sched_rd;
-  logic        [  N_TID-1:0]              bl_rd;
-  logic        [  N_TID-1:0]              busy_rd;
-  logic        [N_RADIO-1:0]              def_we;
-  logic        [N_RADIO-1:0][RINGA_W-1:0] def_waddr;
-  def_entry_t  [N_RADIO-1:0]              def_wdata;
-  logic        [N_RADIO-1:0]              next_we;
-  logic        [N_RADIO-1:0][RINGA_W-1:0] next_waddr;
-  logic        [N_RADIO-1:0][  STA_W-1:0] next_wdata;
-  logic        [N_RADIO-1:0]              ram_def_we;
-  logic        [N_RADIO-1:0][RINGA_W-1:0] ram_def_waddr;
-  def_entry_t  [N_RADIO-1:0]              ram_def_wdata;
-  logic        [N_RADIO-1:0]              ram_next_we;
-  logic        [N_RADIO-1:0][RINGA_W-1:0] ram_next_waddr;
-  logic        [N_RADIO-1:0][  STA_W-1:0] ram_next_wdata;
-
-  // Queue events split
-  logic        [  STA_W-1:0]              bl_sta;
-  logic        [  TID_W-1:0]              bl_tid;
-  logic        [  STA_W-1:0]              busy_sta;
-  logic        [  TID_W-1:0]              busy_tid;
+  // RAM data and writes
+  def_entry_t [ RADIOS-1:0]              def_rd;
+  logic       [ RADIOS-1:0][  STA_W-1:0] next_rd;
+  sched_t                                sched_rd;
+  logic       [  N_TID-1:0]              bl_rd;
+  logic       [  N_TID-1:0]              busy_rd;
+  logic       [N_RADIO-1:0]              def_we;
+  logic       [N_RADIO-1:0][RINGA_W-1:0] def_waddr;
+  def_entry_t [N_RADIO-1:0]              def_wdata;
+  logic       [N_RADIO-1:0]              next_we;
+  logic       [N_RADIO-1:0][RINGA_W-1:0] next_waddr;
+  logic       [N_RADIO-1:0][  STA_W-1:0] next_wdata;
 
   // Ring state
-  logic        [  RINGS-1:0][ STAN_W-1:0] count_r;
-  logic        [  RINGS-1:0][  STA_W-1:0] tail_r;
-  logic        [  RINGS-1:0][  STA_W-1:0] succ_r;
-  logic        [  RINGS-1:0][ROUND_W-1:0] round_r;
-  logic        [  RINGS-1:0][ STAN_W-1:0] dry_r;
-  logic        [  RINGS-1:0][ STAN_W-1:0] since_r;
-  logic        [  RINGS-1:0]              visiting_r;
-  logic        [  RINGS-1:0][  STA_W-1:0] visit_sta_r;
-  logic        [  RINGS-1:0]              link_valid_r;
-  logic        [  RINGS-1:0][  STA_W-1:0] link_sta_r;
+  logic       [  RINGS-1:0][ STAN_W-1:0] count_r;
+  logic       [  RINGS-1:0][  STA_W-1:0] tail_r;
+  logic       [  RINGS-1:0][  STA_W-1:0] succ_r;
+  logic       [  RINGS-1:0]              succ_ok_r;
+  logic       [  RINGS-1:0][ROUND_W-1:0] round_r;
+  logic       [  RINGS-1:0][ STAN_W-1:0] dry_r;
+  logic       [  RINGS-1:0][ STAN_W-1:0] since_r;
 
-  // Issue
-  logic                                   charge_full;
-  logic                                   corr_full;
-  logic                                   charge_empty;
-  logic        [        1:0]              charge_count_unused;
-  logic        [        1:0]              corr_count_unused;
-  logic                                   corr_empty;
-  def_upd_t                               charge_head;
-  def_upd_t                               corr_head;
-  logic                                   charge_pop;
-  logic                                   corr_pop;
-  logic                                   corr_first_r;
-  logic                                   adj_valid;
-  logic                                   adj_from_corr;
-  def_upd_t                               adj_head;
-  logic                                   adj_go;
-  logic                                   join_started_r;
-  logic        [   N_AC-1:0]              join_left_r;
-  logic        [   N_AC-1:0]              join_acs;
-  logic        [   AC_W-1:0]              join_ac;
-  logic        [   N_AC-1:0]              join_rest;
-  logic                                   join_skip;
-  logic                                   join_go;
-  logic        [ N_RING-1:0]              need;
-  logic        [ N_RING-1:0]              need_empty;
-  logic                                   visit_go;
-  logic        [ RING_W-1:0]              visit_ring;
-  logic        [ RING_W-1:0]              rr_r;
-  walk_op_t                               issue;
-  logic                                   issue_valid;
+  // Adjustments and joins
+  logic                                  charge_full;
+  logic                                  corr_full;
+  logic                                  charge_empty;
+  logic                                  corr_empty;
+  logic       [        1:0]              charge_count_unused;
+  logic       [        1:0]              corr_count_unused;
+  def_upd_t                              charge_head;
+  def_upd_t                              corr_head;
+  logic                                  charge_pop;
+  logic                                  corr_pop;
+  logic                                  corr_first_r;
+  logic                                  adj_valid;
+  logic                                  adj_from_corr;
+  def_upd_t                              adj_head;
+  logic                                  adj_go;
+  logic                                  join_started_r;
+  logic       [   N_AC-1:0]              join_left_r;
+  logic       [   N_AC-1:0]              join_acs;
+  logic       [   AC_W-1:0]              join_ac;
+  logic       [   N_AC-1:0]              join_rest;
+  logic                                  join_skip;
+  logic                                  join_go;
+  logic                                  join_step;
+  logic                                  join_dup;
+  logic                                  join_wait;
 
-  // Pipeline
-  walk_op_t    [     LAST:1]              op_r;
-  logic        [     LAST:1][  N_TID-1:0] bl_fix_r;
-  logic        [     LAST:1][  N_TID-1:0] bl_val_r;
-  logic        [     LAST:1][  N_TID-1:0] busy_fix_r;
-  logic        [     LAST:1][  N_TID-1:0] busy_val_r;
-  logic        [     LAST:1]              stale_r;
+  // Visits
+  walk_op_t   [     LAST:1]              ops;
+  walk_op_t                              issue_r;
+  logic                                  rd_en_r;
+  logic       [   AC_W-1:0]              rd_ac_r;
+  logic       [  STA_W-1:0]              rd_sta_r;
+  walk_op_t   [     LAST:0]              flight;
+  walk_op_t                              issue;
+  logic       [  STA_W-1:0]              link2;
+  logic                                  follow;
+  logic       [ RING_W-1:0]              follow_ring;
+  logic       [ N_RING-1:0][ PEND_W-1:0] pend;
+  logic       [ N_RING-1:0]              avail;
+  logic       [  RINGS-1:0][  STA_W-1:0] next_sta;
+  logic       [ N_RING-1:0]              need;
+  logic       [ N_RING-1:0]              need_empty;
+  logic                                  visit_go;
+  logic       [ RING_W-1:0]              visit_ring;
+  logic       [ RING_W-1:0]              rr_r;
 
-  // Stage 3 and 4 data
-  def_entry_t  [ RADIOS-1:0]              def3_r;
-  logic        [  STA_W-1:0]              next3_r;
-  logic                                   enable3_r;
-  logic        [N_RADIO-1:0]              radios3_r;
-  logic                                   sleep3_r;
-  logic        [   US_W-1:0]              duration3_r;
-  logic        [  N_TID-1:0]              bl3_r;
-  logic        [  N_TID-1:0]              busy3_r;
-  logic        [   WQ_W-1:0]              wq3_r;
-  logic        [   US_W-1:0]              twt_diff3_r;
-  logic        [   US_W-1:0]              twt_end3_r;
-  logic                                   credit_due3_r;
-  def_entry_t  [ RADIOS-1:0]              def4_r;
-  logic        [  STA_W-1:0]              next4_r;
-  logic                                   enable4_r;
-  logic        [ RADIOS-1:0]              radios4_r;
-  logic                                   sleep4_r;
-  logic                                   twt_on4_r;
-  logic        [  N_TID-1:0]              bl4_r;
-  logic        [  N_TID-1:0]              busy4_r;
-  logic signed [  SUM_W-1:0]              sum4_r;
-  logic        [BOUND_W-1:0]              bound4_r;
-  logic                                   inside4_r;
-  logic        [   US_W-1:0]              twt_end4_r;
-  logic                                   credit_due4_r;
-
-  // Write stage
-  walk_op_e                               w_kind;
-  logic        [N_RADIO-1:0]              w_radios;
-  logic        [RADIO_W-1:0]              w_radio;
-  logic        [   AC_W-1:0]              w_ac;
-  logic        [  STA_W-1:0]              w_sta;
-  logic        [ RING_W-1:0]              w_ring;
-  logic                                   w_toggle;
-  logic        [ROUND_W-1:0]              w_stamp;
-  logic        [  DEF_W-1:0]              w_deficit;
-  logic        [  N_TID-1:0]              w_bl;
-  logic        [  N_TID-1:0]              w_busy;
-  logic                                   w_stale;
-  logic        [  TID_W-1:0]              w_tid0;
-  logic        [  TID_W-1:0]              w_tid1;
-  logic        [        1:0]              w_backlog;
-  logic        [        1:0]              w_free;
-  logic                                   w_leave;
-  logic                                   w_stageable;
-  logic                                   w_credit;
-  logic        [  DEF_W-1:0]              w_sum_clamped;
-  logic        [  DEF_W-1:0]              w_def_clamped;
-  logic                                   w_positive;
-  logic                                   w_found;
-  logic                                   w_held_self;
-  logic                                   w_held_other;
-  logic                                   w_stage;
-  logic                                   w_second;
-  logic        [  STA_W-1:0]              w_succ;
-
-  assign {bl_sta, bl_tid}     = i_bl_queue;
-  assign {busy_sta, busy_tid} = i_busy_queue;
+  // Decision
+  walk_op_e                              dec_kind;
+  logic       [   AC_W-1:0]              dec_ac;
+  logic       [  STA_W-1:0]              dec_sta;
+  logic                                  dec_followed;
+  logic       [ RING_W-1:0]              dec_ring;
+  logic                                  dec_stale;
+  logic                                  dec_leave;
+  logic                                  dec_found;
+  logic                                  dec_stage;
+  logic       [  STA_W-1:0]              dec_succ;
+  logic       [N_RADIO-1:0]              dec_joined;
+  logic       [N_RADIO-1:0]              live_inc;
+  logic       [N_RADIO-1:0]              live_dec;
+  logic       [  RINGS-1:0][ STAN_W-1:0] live_r;
+  logic       [  RINGS-1:0][ STAN_W-1:0] live_nxt;
+  logic       [  RINGS-1:0][ STAN_W-1:0] count_nxt;
+  logic       [  RINGS-1:0]              advance;
+  logic       [  RINGS-1:0]              live_over;
 
   // ==========================================================================
   // Helpers
   // ==========================================================================
 
-  function automatic logic [DEF_W-1:0] clamp(input logic signed [SUM_W-1:0] value,
-                                             input logic [BOUND_W-1:0] bound);
-    logic signed [SUM_W-1:0] high;
-    logic signed [SUM_W-1:0] low;
-    high = SUM_W'(bound);
-    low  = -high;
-    if (value > high) return high[DEF_W-1:0];
-    if (value < low) return low[DEF_W-1:0];
-    return value[DEF_W-1:0];
-  endfunction
-
-  // Another operation on the same entry is in flight
-  function automatic logic conflict(input walk_op_t [LAST:1] ops, input logic [N_RADIO-1:0] radios,
+  // Another operation on the same entry has still to write it, the decision
+  // stage included because its write is registered
+  function automatic logic conflict(input walk_op_t [LAST:0] pipe, input logic [N_RADIO-1:0] radios,
                                     input logic [AC_W-1:0] ac, input logic [STA_W-1:0] sta);
     logic hit;
     hit = 1'b0;
-    for (int k = 1; k <= LAST; k++) begin
-      if (ops[k].kind != OP_NONE && (ops[k].radios & radios) != '0 && ops[k].ac == ac &&
-          ops[k].sta == sta) begin
+    for (int k = 0; k <= LAST; k++) begin
+      if (pipe[k].kind != OP_NONE && (pipe[k].radios & radios) != '0 && pipe[k].ac == ac &&
+          pipe[k].sta == sta) begin
         hit = 1'b1;
       end
     end
     return hit;
   endfunction
 
-  function automatic logic [N_TID-1:0] merge(
-      input logic [N_TID-1:0] base, input logic [N_TID-1:0] fix, input logic [N_TID-1:0] value);
-    return (base & ~fix) | (value & fix);
-  endfunction
-
-  // ==========================================================================
-  // Init sweep
-  // ==========================================================================
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      init_done_r <= 1'b0;
-      init_addr_r <= '0;
-    end else if (!init_done_r) begin
-      init_addr_r <= init_addr_r + 1'b1;
-      if (init_addr_r == RINGA_W'(DEPTH - 1)) init_done_r <= 1'b1;
-    end
-  end
-
-  assign init_wr     = !init_done_r;
-  assign o_init_done = init_done_r;
-
   // ==========================================================================
   // RAMs
   // ==========================================================================
 
-  always_comb begin
-    for (int r = 0; r < N_RADIO; r++) begin
-      ram_def_we[r]     = init_wr || def_we[r];
-      ram_def_waddr[r]  = init_wr ? init_addr_r : def_waddr[r];
-      ram_def_wdata[r]  = init_wr ? '0 : def_wdata[r];
-      ram_next_we[r]    = init_wr || next_we[r];
-      ram_next_waddr[r] = init_wr ? init_addr_r : next_waddr[r];
-      ram_next_wdata[r] = init_wr ? '0 : next_wdata[r];
-    end
-  end
-
-  for (genvar r = N_RADIO; r < RADIOS; r++) begin : g_radio_none
-    assign def_rd[r]  = '0;
-    assign next_rd[r] = '0;
-  end
-
-  for (genvar r = 0; r < N_RADIO; r++) begin : g_radio
-    aud_ram_1r1w #(
-        .DEPTH(DEPTH),
-        .WIDTH(ENTRY_BITS)
-    ) u_def (
-        .i_clk    (i_clk),
-        .i_rd_en  (rd_en),
-        .i_rd_addr(rd_addr),
-        .o_rd_data(def_rd[r]),
-        .i_wr_en  (ram_def_we[r]),
-        .i_wr_addr(ram_def_waddr[r]),
-        .i_wr_data(ram_def_wdata[r])
-    );
-
-    aud_ram_1r1w #(
-        .DEPTH(DEPTH),
-        .WIDTH(STA_W)
-    ) u_next (
-        .i_clk    (i_clk),
-        .i_rd_en  (rd_en),
-        .i_rd_addr(rd_addr),
-        .o_rd_data(next_rd[r]),
-        .i_wr_en  (ram_next_we[r]),
-        .i_wr_addr(ram_next_waddr[r]),
-        .i_wr_data(ram_next_wdata[r])
-    );
-  end
-
-  aud_ram_1r1w #(
-      .DEPTH(N_STA),
-      .WIDTH(SCHED_BITS)
-  ) u_sched (
-      .i_clk    (i_clk),
-      .i_rd_en  (rd_en),
-      .i_rd_addr(rd_sta),
-      .o_rd_data(sched_rd),
-      .i_wr_en  (init_wr || i_cfg_wr_valid),
-      .i_wr_addr(init_wr ? init_addr_r[STA_W-1:0] : i_cfg_wr_sta),
-      .i_wr_data(init_wr ? '0 : i_cfg_wr)
+  aud_atf_wram u_wram (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .o_init_done   (init_done),
+      .i_rd_en       (rd_en_r),
+      .i_rd_ac       (rd_ac_r),
+      .i_rd_sta      (rd_sta_r),
+      .o_def         (def_rd),
+      .o_next        (next_rd),
+      .o_sched       (sched_rd),
+      .o_backlog     (bl_rd),
+      .o_busy        (busy_rd),
+      .i_def_we      (def_we),
+      .i_def_waddr   (def_waddr),
+      .i_def_wdata   (def_wdata),
+      .i_next_we     (next_we),
+      .i_next_waddr  (next_waddr),
+      .i_next_wdata  (next_wdata),
+      .i_cfg_wr_valid(i_cfg_wr_valid),
+      .i_cfg_wr_sta  (i_cfg_wr_sta),
+      .i_cfg_wr      (i_cfg_wr),
+      .i_bl_valid    (i_bl_valid),
+      .i_bl_queue    (i_bl_queue),
+      .i_bl_nonempty (i_bl_nonempty),
+      .i_busy_valid  (i_busy_valid),
+      .i_busy_queue  (i_busy_queue),
+      .i_busy        (i_busy)
   );
 
-  // Backlog and busy, one bit plane per TID so that an event is a plain write
-  for (genvar t = 0; t < N_TID; t++) begin : g_tid
-    aud_ram_1r1w #(
-        .DEPTH(N_STA),
-        .WIDTH(1)
-    ) u_backlog (
-        .i_clk    (i_clk),
-        .i_rd_en  (rd_en),
-        .i_rd_addr(rd_sta),
-        .o_rd_data(bl_rd[t]),
-        .i_wr_en  (init_wr || (i_bl_valid && bl_tid == TID_W'(t))),
-        .i_wr_addr(init_wr ? init_addr_r[STA_W-1:0] : bl_sta),
-        .i_wr_data(!init_wr && i_bl_nonempty)
-    );
-
-    aud_ram_1r1w #(
-        .DEPTH(N_STA),
-        .WIDTH(1)
-    ) u_busy (
-        .i_clk    (i_clk),
-        .i_rd_en  (rd_en),
-        .i_rd_addr(rd_sta),
-        .o_rd_data(busy_rd[t]),
-        .i_wr_en  (init_wr || (i_busy_valid && busy_tid == TID_W'(t))),
-        .i_wr_addr(init_wr ? init_addr_r[STA_W-1:0] : busy_sta),
-        .i_wr_data(!init_wr && i_busy)
-    );
-  end
+  assign o_init_done = init_done;
 
   // ==========================================================================
   // Charge and correction queues
@@ -385,24 +245,16 @@ module aud_atf_walk
       .o_count(corr_count_unused)
   );
 
-  assign o_charge_ready = init_done_r && !charge_full;
-  assign o_corr_ready = init_done_r && !corr_full;
+  assign o_charge_ready = init_done && !charge_full;
+  assign o_corr_ready = init_done && !corr_full;
 
   // ==========================================================================
   // Issue
   // ==========================================================================
 
-  // Adjustments first, alternating between charge and correction
-  assign adj_from_corr = !corr_empty && (corr_first_r || charge_empty);
-  assign adj_valid = !charge_empty || !corr_empty;
-  assign adj_head = adj_from_corr ? corr_head : charge_head;
-  assign adj_go = init_done_r && adj_valid && !conflict(
-      op_r, N_RADIO'(1) << adj_head.radio, adj_head.ac, adj_head.sta
-  );
-  assign charge_pop = adj_go && !adj_from_corr;
-  assign corr_pop = adj_go && adj_from_corr;
+  assign flight = {ops, issue_r};
 
-  // Joins, one AC per operation
+  // Joins first, because the station pipeline cannot hold them back for long
   always_comb begin
     join_acs = join_started_r ? join_left_r : i_join.acs;
     join_ac  = '0;
@@ -412,11 +264,37 @@ module aud_atf_walk
     join_rest = join_acs & ~(N_AC'(1) << join_ac);
   end
 
+  // A queue that drains and refills quickly posts a join each time. One that
+  // finds a join of the same station, AC and radios in flight is dropped,
+  // because that join makes the station a member before any visit can
+  // decide a leave.
+  // Other joins of the entry are the only operations a join waits for.
+  always_comb begin
+    join_dup  = 1'b0;
+    join_wait = 1'b0;
+    for (int k = 0; k <= LAST; k++) begin
+      if (flight[k].kind == OP_JOIN && flight[k].sta == i_join.sta && flight[k].ac == join_ac &&
+          (i_join.radios & flight[k].radios) != '0) begin
+        join_wait = 1'b1;
+        if ((i_join.radios & ~flight[k].radios) == '0) join_dup = 1'b1;
+      end
+    end
+  end
+
   assign join_skip = i_join_valid && (join_acs == '0 || i_join.radios == '0);
-  assign join_go = init_done_r && !adj_go && i_join_valid && !join_skip && !conflict(
-      op_r, i_join.radios, join_ac, i_join.sta
+  assign join_step = init_done && i_join_valid && !join_skip && (join_dup || !join_wait);
+  assign join_go = join_step && !join_dup;
+  assign o_join_ready = join_skip || (join_step && join_rest == '0);
+
+  // Adjustments next, alternating between charge and correction
+  assign adj_from_corr = !corr_empty && (corr_first_r || charge_empty);
+  assign adj_valid = !charge_empty || !corr_empty;
+  assign adj_head = adj_from_corr ? corr_head : charge_head;
+  assign adj_go = init_done && !join_go && adj_valid && !conflict(
+      flight, N_RADIO'(1) << adj_head.radio, adj_head.ac, adj_head.sta
   );
-  assign o_join_ready = join_skip || (join_go && join_rest == '0);
+  assign charge_pop = adj_go && !adj_from_corr;
+  assign corr_pop = adj_go && adj_from_corr;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -426,7 +304,7 @@ module aud_atf_walk
     end else begin
       if (o_join_ready) begin
         join_started_r <= 1'b0;
-      end else if (join_go) begin
+      end else if (join_step) begin
         join_started_r <= 1'b1;
         join_left_r    <= join_rest;
       end
@@ -434,14 +312,41 @@ module aud_atf_walk
     end
   end
 
-  // Visits, rings without a staged candidate first
+  // A visit in stage 2 that is not of the tail has read a link that no
+  // decision ahead of it can rewrite, so its ring can issue the next visit at
+  // once. A visit of the tail leaves its successor to the decision.
+  assign follow_ring = ring_of(ops[2].radio, ops[2].ac);
+  assign follow = ops[2].kind == OP_VISIT && ops[2].sta != tail_r[follow_ring];
+
   always_comb begin
     for (int g = 0; g < N_RING; g++) begin
+      pend[g] = '0;
+      if (issue_r.kind == OP_VISIT && ring_of(issue_r.radio, issue_r.ac) == RING_W'(g)) begin
+        pend[g] = pend[g] + 1'b1;
+      end
+      for (int k = 1; k <= LAST; k++) begin
+        if (ops[k].kind == OP_VISIT && ring_of(ops[k].radio, ops[k].ac) == RING_W'(g)) begin
+          pend[g] = pend[g] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Rings short of candidates first. Visits in flight never outnumber the
+  // free slots, so that no station found in credit is passed over.
+  always_comb begin
+    next_sta = '0;
+    for (int g = 0; g < N_RING; g++) begin
       logic [N_RADIO-1:0] radio_bit;
+      logic               room;
       radio_bit = N_RADIO'(1) << (g >> AC_W);
-      need[g] = init_done_r && count_r[g] != '0 && !visiting_r[g] && !i_slot_valid[g][1] &&
-          !conflict(op_r, radio_bit, AC_W'(g), succ_r[g]);
-      need_empty[g] = need[g] && !i_slot_valid[g][0];
+      avail[g] = succ_ok_r[g] || (follow && follow_ring == RING_W'(g));
+      next_sta[g] = (follow && follow_ring == RING_W'(g)) ? link2 : succ_r[g];
+      room        = i_slot_valid[g] != '1 &&
+          (pend[g] < ((i_slot_valid[g] != '0) ? PEND_W'(1) : PEND_W'(2)));
+      need[g] = init_done && count_r[g] != '0 && avail[g] && room &&
+          !conflict(flight, radio_bit, AC_W'(g), next_sta[g]);
+      need_empty[g] = need[g] && i_slot_valid[g] == '0;
     end
   end
 
@@ -465,31 +370,40 @@ module aud_atf_walk
 
   always_comb begin
     issue = '0;
-    if (adj_go) begin
+    if (join_go) begin
+      issue.kind   = OP_JOIN;
+      issue.radios = i_join.radios;
+      issue.ac     = join_ac;
+      issue.sta    = i_join.sta;
+    end else if (adj_go) begin
       issue.kind   = OP_ADJ;
       issue.radio  = adj_head.radio;
       issue.radios = N_RADIO'(1) << adj_head.radio;
       issue.ac     = adj_head.ac;
       issue.sta    = adj_head.sta;
       issue.delta  = adj_head.delta;
-    end else if (join_go) begin
-      issue.kind   = OP_JOIN;
-      issue.radios = i_join.radios;
-      issue.ac     = join_ac;
-      issue.sta    = i_join.sta;
     end else if (visit_go) begin
       issue.kind   = OP_VISIT;
       issue.radio  = visit_ring[RING_W-1:AC_W];
       issue.radios = N_RADIO'(1) << issue.radio;
       issue.ac     = visit_ring[AC_W-1:0];
-      issue.sta    = succ_r[visit_ring];
+      issue.sta    = next_sta[visit_ring];
     end
   end
 
-  assign issue_valid = issue.kind != OP_NONE;
-  assign rd_en       = issue_valid;
-  assign rd_addr     = {issue.ac, issue.sta};
-  assign rd_sta      = issue.sta;
+  // The issued operation is registered so that the RAM addresses come
+  // straight from flops. The address has a copy of its own, held while idle
+  // so that synthesis keeps it apart, to keep the load of the RAM inputs off
+  // the hazard checks.
+  always_ff @(posedge i_clk) begin
+    issue_r <= issue;
+    if (!i_rst_n) issue_r.kind <= OP_NONE;
+    rd_en_r <= i_rst_n && issue.kind != OP_NONE;
+    if (issue.kind != OP_NONE) begin
+      rd_ac_r  <= issue.ac;
+      rd_sta_r <= issue.sta;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -500,324 +414,162 @@ module aud_atf_walk
   end
 
   // ==========================================================================
-  // Pipeline and event snooping
+  // Pipeline and decision
   // ==========================================================================
 
-  // Events after the RAM read are patched into the operation, so that the
-  // write stage sees the backlog and busy state of its own cycle.
-  always_ff @(posedge i_clk) begin
-    walk_op_t             op;
-    logic     [N_TID-1:0] bl_fix;
-    logic     [N_TID-1:0] bl_val;
-    logic     [N_TID-1:0] busy_fix;
-    logic     [N_TID-1:0] busy_val;
-    logic                 stale;
-    for (int k = 1; k <= LAST; k++) begin
-      if (k == 1) begin
-        op       = issue;
-        bl_fix   = '0;
-        bl_val   = '0;
-        busy_fix = '0;
-        busy_val = '0;
-        stale    = 1'b0;
-      end else begin
-        op       = op_r[k-1];
-        bl_fix   = bl_fix_r[k-1];
-        bl_val   = bl_val_r[k-1];
-        busy_fix = busy_fix_r[k-1];
-        busy_val = busy_val_r[k-1];
-        stale    = stale_r[k-1];
-      end
-      if (i_bl_valid && bl_sta == op.sta) begin
-        bl_fix[bl_tid] = 1'b1;
-        bl_val[bl_tid] = i_bl_nonempty;
-      end
-      if (i_busy_valid && busy_sta == op.sta) begin
-        busy_fix[busy_tid] = 1'b1;
-        busy_val[busy_tid] = i_busy;
-      end
-      if (i_cfg_wr_valid && i_cfg_wr_sta == op.sta) stale = 1'b1;
-      if (i_del_valid && i_del_sta == op.sta) stale = 1'b1;
-      op_r[k] <= op;
-      if (!i_rst_n) op_r[k].kind <= OP_NONE;
-      bl_fix_r[k]   <= bl_fix;
-      bl_val_r[k]   <= bl_val;
-      busy_fix_r[k] <= busy_fix;
-      busy_val_r[k] <= busy_val;
-      stale_r[k]    <= stale;
-    end
-  end
-
-  // ==========================================================================
-  // Stage 2: RAM data
-  // ==========================================================================
-
-  always_ff @(posedge i_clk) begin
-    logic [RING_W-1:0] ring;
-    ring = ring_of(op_r[2].radio, op_r[2].ac);
-    def3_r        <= def_rd;
-    next3_r       <= next_rd[op_r[2].radio];
-    enable3_r     <= sched_rd.enable;
-    radios3_r     <= sched_rd.radios;
-    sleep3_r      <= sched_rd.sleep;
-    duration3_r   <= sched_rd.twt_duration;
-    bl3_r         <= bl_rd;
-    busy3_r       <= busy_rd;
-    wq3_r         <= sched_rd.weight * i_ac_cfg[op_r[2].ac].quantum;
-    twt_diff3_r   <= i_now_us - sched_rd.twt_start;
-    twt_end3_r    <= sched_rd.twt_start + sched_rd.twt_duration;
-    credit_due3_r <= round_r[ring] != def_rd[op_r[2].radio].stamp;
-  end
-
-  // ==========================================================================
-  // Stage 3: deficit sum, bound, service period
-  // ==========================================================================
-
-  always_ff @(posedge i_clk) begin
-    logic signed [SUM_W-1:0] addend;
-    logic signed [SUM_W-1:0] base;
-    if (op_r[3].kind == OP_ADJ) begin
-      addend = SUM_W'($signed(op_r[3].delta));
-    end else begin
-      addend = SUM_W'({wq3_r, AIR_FRAC'(0)});
-    end
-    base = SUM_W'($signed(def3_r[op_r[3].radio].deficit));
-    def4_r <= def3_r;
-    next4_r <= next3_r;
-    enable4_r <= enable3_r;
-    radios4_r <= RADIOS'(radios3_r);
-    sleep4_r <= sleep3_r;
-    twt_on4_r <= duration3_r != '0;
-    bl4_r <= bl3_r;
-    busy4_r <= busy3_r;
-    sum4_r <= base + addend;
-    bound4_r      <= BOUND_W'({wq3_r, AIR_FRAC'(0)}) +
-        BOUND_W'({i_ac_cfg[op_r[3].ac].txop_limit, AIR_FRAC'(0)});
-    inside4_r <= duration3_r == '0 || twt_diff3_r < duration3_r;
-    twt_end4_r <= twt_end3_r;
-    credit_due4_r <= credit_due3_r;
-  end
-
-  // ==========================================================================
-  // Stage 4: decision
-  // ==========================================================================
-
-  always_comb begin
-    logic [N_TID-1:0] bl_fix;
-    logic [N_TID-1:0] bl_val;
-    logic [N_TID-1:0] busy_fix;
-    logic [N_TID-1:0] busy_val;
-
-    w_kind    = op_r[LAST].kind;
-    w_radios  = op_r[LAST].radios;
-    w_radio   = op_r[LAST].radio;
-    w_ac      = op_r[LAST].ac;
-    w_sta     = op_r[LAST].sta;
-    w_ring    = ring_of(w_radio, w_ac);
-    w_toggle  = def4_r[w_radio].toggle;
-    w_stamp   = def4_r[w_radio].stamp;
-    w_deficit = def4_r[w_radio].deficit;
-
-    // Same-cycle events count as well
-    bl_fix    = bl_fix_r[LAST];
-    bl_val    = bl_val_r[LAST];
-    busy_fix  = busy_fix_r[LAST];
-    busy_val  = busy_val_r[LAST];
-    if (i_bl_valid && bl_sta == w_sta) begin
-      bl_fix[bl_tid] = 1'b1;
-      bl_val[bl_tid] = i_bl_nonempty;
-    end
-    if (i_busy_valid && busy_sta == w_sta) begin
-      busy_fix[busy_tid] = 1'b1;
-      busy_val[busy_tid] = i_busy;
-    end
-    w_bl = merge(bl4_r, bl_fix, bl_val);
-    w_busy = merge(busy4_r, busy_fix, busy_val);
-    w_stale = stale_r[LAST] || (i_cfg_wr_valid && i_cfg_wr_sta == w_sta) ||
-        (i_del_valid && i_del_sta == w_sta);
-
-    w_tid0 = ac_tid(w_ac, 1'b0);
-    w_tid1 = ac_tid(w_ac, 1'b1);
-    w_backlog = {w_bl[w_tid1], w_bl[w_tid0]};
-    w_free = w_backlog & ~{w_busy[w_tid1], w_busy[w_tid0]};
-    w_leave = !enable4_r || !radios4_r[w_radio] || w_backlog == '0;
-    w_stageable = !w_leave && !sleep4_r && inside4_r && w_free != '0;
-    w_credit = w_stageable && credit_due4_r;
-
-    w_sum_clamped = clamp(sum4_r, bound4_r);
-    w_def_clamped = clamp(SUM_W'($signed(w_deficit)), bound4_r);
-    w_positive = w_credit ? (sum4_r > 0) : ($signed(w_deficit) > 0);
-    w_found = w_stageable && w_positive;
-
-    w_held_self = 1'b0;
-    w_held_other = 1'b0;
-    for (int r = 0; r < N_RADIO; r++) begin
-      for (int k = 0; k < N_SLOT; k++) begin
-        logic [RING_W-1:0] ring;
-        ring = ring_of(RADIO_W'(r), w_ac);
-        if (i_slot_valid[ring][k] && i_slot_sta[ring][k] == w_sta) begin
-          if (RADIO_W'(r) == w_radio) w_held_self = 1'b1;
-          else w_held_other = 1'b1;
-        end
-      end
-    end
-
-    // Another radio's candidate is taken only after a lap found nothing else
-    w_stage = w_kind == OP_VISIT && !w_stale && w_found && !w_held_self &&
-        !(w_held_other && since_r[w_ring] < count_r[w_ring]);
-
-    // Alternate the TIDs of the AC when both can be served
-    w_second = (w_free == 2'b11) ? !w_toggle : w_free[1];
-
-    if (link_valid_r[w_ring]) begin
-      w_succ = link_sta_r[w_ring];
-    end else if (w_sta == tail_r[w_ring]) begin
-      w_succ = succ_r[w_ring];
-    end else begin
-      w_succ = next4_r;
-    end
-  end
-
-  // RAM writes
-  always_comb begin
-    def_we     = '0;
-    def_waddr  = '0;
-    def_wdata  = '0;
-    next_we    = '0;
-    next_waddr = '0;
-    next_wdata = '0;
-
-    for (int r = 0; r < N_RADIO; r++) begin
-      logic [RING_W-1:0] ring;
-      ring          = ring_of(RADIO_W'(r), w_ac);
-      def_waddr[r]  = {w_ac, w_sta};
-      def_wdata[r]  = def4_r[r];
-      next_waddr[r] = {w_ac, tail_r[ring]};
-      next_wdata[r] = w_sta;
-
-      case (w_kind)
-        OP_VISIT: begin
-          if (RADIO_W'(r) == w_radio && !w_stale) begin
-            def_we[r]            = 1'b1;
-            def_wdata[r].member  = !w_leave;
-            def_wdata[r].toggle  = w_stage ? w_second : w_toggle;
-            def_wdata[r].stamp   = w_credit ? round_r[ring] : w_stamp;
-            def_wdata[r].deficit = w_leave ? '0 : (w_credit ? w_sum_clamped : w_def_clamped);
-            next_we[r]           = !w_leave && w_sta != tail_r[ring];
-          end
-        end
-        OP_JOIN: begin
-          if (w_radios[r] && !def4_r[r].member) begin
-            def_we[r]           = 1'b1;
-            def_wdata[r].member = 1'b1;
-            next_we[r]          = count_r[ring] != '0;
-          end
-        end
-        OP_ADJ: begin
-          if (RADIO_W'(r) == w_radio) begin
-            def_we[r]            = 1'b1;
-            def_wdata[r].deficit = w_sum_clamped;
-          end
-        end
-        default: ;
-      endcase
-    end
-  end
-
-  // Candidate and deficit outputs
-  always_comb begin
-    o_push_valid        = w_stage;
-    o_push_ring         = w_ring;
-    o_push              = '0;
-    o_push.cand.sta     = w_sta;
-    o_push.cand.tid     = w_second ? w_tid1 : w_tid0;
-    o_push.cand.deficit = w_credit ? w_sum_clamped : w_def_clamped;
-    o_push.twt_on       = twt_on4_r;
-    o_push.twt_end      = twt_end4_r;
-    o_upd_valid         = w_kind == OP_ADJ;
-    o_upd_ring          = w_ring;
-    o_upd_sta           = w_sta;
-    o_upd_deficit       = w_sum_clamped;
-  end
+  aud_atf_decide u_decide (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_ac_cfg      (i_ac_cfg),
+      .i_now_us      (i_now_us),
+      .i_issue       (issue_r),
+      .o_ops         (ops),
+      .i_follow      (follow),
+      .o_link2       (link2),
+      .i_def         (def_rd),
+      .i_next        (next_rd),
+      .i_sched       (sched_rd),
+      .i_backlog     (bl_rd),
+      .i_busy        (busy_rd),
+      .i_cfg_wr_valid(i_cfg_wr_valid),
+      .i_cfg_wr_sta  (i_cfg_wr_sta),
+      .i_del_valid   (i_del_valid),
+      .i_del_sta     (i_del_sta),
+      .i_bl_valid    (i_bl_valid),
+      .i_bl_queue    (i_bl_queue),
+      .i_bl_nonempty (i_bl_nonempty),
+      .i_busy_valid  (i_busy_valid),
+      .i_busy_queue  (i_busy_queue),
+      .i_busy_set    (i_busy),
+      .i_count       (count_r),
+      .i_tail        (tail_r),
+      .i_round       (round_r),
+      .i_since       (since_r),
+      .i_slot_valid  (i_slot_valid),
+      .i_slot_sta    (i_slot_sta),
+      .o_dec_kind    (dec_kind),
+      .o_dec_ac      (dec_ac),
+      .o_dec_sta     (dec_sta),
+      .o_dec_followed(dec_followed),
+      .o_dec_ring    (dec_ring),
+      .o_dec_stale   (dec_stale),
+      .o_dec_leave   (dec_leave),
+      .o_dec_found   (dec_found),
+      .o_dec_stage   (dec_stage),
+      .o_dec_succ    (dec_succ),
+      .o_dec_joined  (dec_joined),
+      .o_live_inc    (live_inc),
+      .o_live_dec    (live_dec),
+      .o_def_we      (def_we),
+      .o_def_waddr   (def_waddr),
+      .o_def_wdata   (def_wdata),
+      .o_next_we     (next_we),
+      .o_next_waddr  (next_waddr),
+      .o_next_wdata  (next_wdata),
+      .o_push_valid  (o_push_valid),
+      .o_push_ring   (o_push_ring),
+      .o_push        (o_push),
+      .o_upd_valid   (o_upd_valid),
+      .o_upd_ring    (o_upd_ring),
+      .o_upd_sta     (o_upd_sta),
+      .o_upd_deficit (o_upd_deficit)
+  );
 
   // ==========================================================================
   // Ring state
   // ==========================================================================
 
+  // A ring starts a new round after a full pass without an eligible station
+  // in credit, or at once when none of its stations has credit or is owed
+  // the credit of the round. A count that ran high would only delay a
+  // round, so it is held to the ring size.
+  always_comb begin
+    logic [STAN_W-1:0] dry;
+    logic [RING_W-1:0] ring;
+    count_nxt = count_r;
+    live_nxt  = live_r;
+    advance   = '0;
+    live_over = '0;
+    dry       = dry_r[dec_ring] + 1'b1;
+
+    if (dec_kind == OP_VISIT && !dec_stale) begin
+      count_nxt[dec_ring] = dec_leave ? count_r[dec_ring] - 1'b1 : count_r[dec_ring];
+      advance[dec_ring]   = !dec_found && dry >= count_nxt[dec_ring];
+    end
+
+    for (int r = 0; r < N_RADIO; r++) begin
+      ring = ring_of(RADIO_W'(r), dec_ac);
+      if (dec_joined[r]) count_nxt[ring] = count_r[ring] + 1'b1;
+      if (live_inc[r]) live_nxt[ring] = live_r[ring] + 1'b1;
+      if (live_dec[r]) live_nxt[ring] = live_r[ring] - 1'b1;
+    end
+
+    for (int g = 0; g < N_RING; g++) begin
+      if (live_nxt[g] == '0 && count_nxt[g] != '0) advance[g] = 1'b1;
+      live_over[g] = live_nxt[g] > count_nxt[g];
+      if (advance[g] || live_over[g]) live_nxt[g] = count_nxt[g];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      count_r      <= '0;
-      tail_r       <= '0;
-      succ_r       <= '0;
-      round_r      <= '0;
-      dry_r        <= '0;
-      since_r      <= '0;
-      visiting_r   <= '0;
-      visit_sta_r  <= '0;
-      link_valid_r <= '0;
-      link_sta_r   <= '0;
+      count_r   <= '0;
+      live_r    <= '0;
+      tail_r    <= '0;
+      succ_r    <= '0;
+      succ_ok_r <= '0;
+      round_r   <= '0;
+      dry_r     <= '0;
+      since_r   <= '0;
     end else begin
+      count_r <= count_nxt;
+      live_r  <= live_nxt;
 
-      // Visit start
-      if (visit_go) begin
-        visiting_r[visit_ring]   <= 1'b1;
-        visit_sta_r[visit_ring]  <= succ_r[visit_ring];
-        link_valid_r[visit_ring] <= 1'b0;
+      // Successor taken, or read ahead of the decision
+      if (visit_go) succ_ok_r[visit_ring] <= 1'b0;
+      if (follow) begin
+        succ_r[follow_ring]    <= link2;
+        succ_ok_r[follow_ring] <= !(visit_go && visit_ring == follow_ring);
       end
 
-      // Visit end
-      if (w_kind == OP_VISIT) begin
-        visiting_r[w_ring]   <= 1'b0;
-        link_valid_r[w_ring] <= 1'b0;
-        if (!w_stale) begin
-          logic [STAN_W-1:0] remaining;
-          logic [STAN_W-1:0] dry;
-          remaining = w_leave ? count_r[w_ring] - 1'b1 : count_r[w_ring];
-          dry       = dry_r[w_ring] + 1'b1;
-          count_r[w_ring] <= remaining;
-          succ_r[w_ring]  <= w_succ;
-          if (!w_leave) tail_r[w_ring] <= w_sta;
-
-          if (w_stage) begin
-            since_r[w_ring] <= '0;
-          end else if (since_r[w_ring] != '1) begin
-            since_r[w_ring] <= since_r[w_ring] + 1'b1;
+      // Visit decision
+      if (dec_kind == OP_VISIT) begin
+        if (!dec_followed) begin
+          succ_r[dec_ring]    <= dec_succ;
+          succ_ok_r[dec_ring] <= 1'b1;
+        end
+        if (dec_stale || !dec_leave) tail_r[dec_ring] <= dec_sta;
+        if (!dec_stale) begin
+          if (dec_stage) begin
+            since_r[dec_ring] <= '0;
+          end else if (since_r[dec_ring] != '1) begin
+            since_r[dec_ring] <= since_r[dec_ring] + 1'b1;
           end
-
-          // New round after a full pass without an eligible station in credit
-          if (w_found) begin
-            dry_r[w_ring] <= '0;
-          end else if (dry >= remaining) begin
-            dry_r[w_ring]   <= '0;
-            round_r[w_ring] <= round_r[w_ring] + 1'b1;
-          end else begin
-            dry_r[w_ring] <= dry;
-          end
+          dry_r[dec_ring] <= dec_found ? '0 : dry_r[dec_ring] + 1'b1;
         end
       end
 
       // Join at the tail
-      if (w_kind == OP_JOIN) begin
+      if (dec_kind == OP_JOIN) begin
         for (int r = 0; r < N_RADIO; r++) begin
           logic [RING_W-1:0] ring;
-          ring = ring_of(RADIO_W'(r), w_ac);
-          if (w_radios[r] && !def4_r[r].member) begin
-            count_r[ring] <= count_r[ring] + 1'b1;
-            tail_r[ring]  <= w_sta;
+          ring = ring_of(RADIO_W'(r), dec_ac);
+          if (dec_joined[r]) begin
+            tail_r[ring] <= dec_sta;
             if (count_r[ring] == '0) begin
-              succ_r[ring]  <= w_sta;
-              dry_r[ring]   <= '0;
-              since_r[ring] <= '0;
-            end
-
-            // A visit of the old tail read its link before this write
-            if (count_r[ring] != '0 && !link_valid_r[ring] &&
-                ((visiting_r[ring] && visit_sta_r[ring] == tail_r[ring]) ||
-                 (visit_go && visit_ring == ring && succ_r[ring] == tail_r[ring]))) begin
-              link_valid_r[ring] <= 1'b1;
-              link_sta_r[ring]   <= w_sta;
+              succ_r[ring]    <= dec_sta;
+              succ_ok_r[ring] <= 1'b1;
+              dry_r[ring]     <= '0;
+              since_r[ring]   <= '0;
             end
           end
+        end
+      end
+
+      for (int g = 0; g < N_RING; g++) begin
+        if (advance[g]) begin
+          dry_r[g]   <= '0;
+          round_r[g] <= round_r[g] + 1'b1;
         end
       end
     end
@@ -828,23 +580,6 @@ module aud_atf_walk
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  a_def_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (w_kind == OP_VISIT || w_kind == OP_ADJ) && def_we[w_radio] |->
-      $signed(
-      SUM_W'($signed(def_wdata[w_radio].deficit))
-  ) <= $signed(
-      SUM_W'(bound4_r)
-  ) && $signed(
-      SUM_W'($signed(def_wdata[w_radio].deficit))
-  ) >= -$signed(
-      SUM_W'(bound4_r)
-  ))
-  else
-    $error(
-        "aud_atf_walk: deficit %0d outside +-%0d", $signed(def_wdata[w_radio].deficit), bound4_r
-    );
-
   a_join_handshake :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_join_valid && !o_join_ready |=> i_join_valid && $stable(
@@ -866,32 +601,31 @@ module aud_atf_walk
   ))
   else $error("aud_atf_walk: correction changed before it was taken");
 
-  a_events_after_init :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !init_done_r |-> !i_bl_valid && !i_busy_valid && !i_cfg_wr_valid)
-  else $error("aud_atf_walk: event during the init sweep");
-
   for (genvar g = 0; g < N_RING; g++) begin : g_ring_check
     a_count_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r[g] <= STAN_W'(N_STA))
     else $error("aud_atf_walk: ring %0d holds %0d stations", g, count_r[g]);
 
-    a_one_visit :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        visit_go && visit_ring == RING_W'(g) |-> !visiting_r[g])
-    else $error("aud_atf_walk: second visit in flight on ring %0d", g);
+    a_live_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !live_over[g])
+    else $error("aud_atf_walk: ring %0d counts more stations in credit than it holds", g);
 
     a_single_ring :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        count_r[g] == STAN_W'(1) |-> tail_r[g] == succ_r[g])
+        count_r[g] == STAN_W'(1) && succ_ok_r[g] && pend[g] == '0 |-> tail_r[g] == succ_r[g])
     else $error("aud_atf_walk: ring %0d of one station is not closed", g);
-  end
 
-  a_pipe_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {issue.kind, op_r[1].kind, op_r[2].kind, op_r[3].kind, op_r[4].kind}
-  ))
-  else $error("aud_atf_walk: unknown operation in the pipeline");
+    a_one_successor :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        follow && follow_ring == RING_W'(g) |-> !succ_ok_r[g])
+    else $error("aud_atf_walk: ring %0d read a second successor", g);
+
+    a_empty_idle :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        dec_kind == OP_JOIN && dec_joined[g>>AC_W] && dec_ac == AC_W'(g) && count_r[g] == '0
+        |-> pend[g] == '0)
+    else $error("aud_atf_walk: join into empty ring %0d with a visit in flight", g);
+  end
 `endif
 
 endmodule

@@ -582,3 +582,99 @@ async def test_sleep_delete(dut):
     bench.check()
 
 
+
+
+@cocotb.test()
+async def test_event_rate(dut):
+    """Backlog and busy events every cycle while commits come every other cycle."""
+    bench = Bench(dut, num_sta=64, seed=17)
+    await bench.reset()
+    rng = bench.rng
+    stations = range(64)
+    for sta in stations:
+        bench.commit(sta, enable=1, radios=rng.randrange(1, 8), weight=rng.randrange(1, 5),
+                     sleep=int(rng.random() < 0.3))
+    await bench.drain()
+
+    mpdu = {sta: rng.randrange(200, 4000) << 8 for sta in stations}
+    lanes = [Lane(bench, radio, ac, mpdu, take_rate=0.5)
+             for radio in range(N_RADIO) for ac in range(N_AC)]
+
+    # Queues alternate between empty and backlogged as the buffer reports them
+    backlog = {}
+    busy = {}
+    for _ in range(4000):
+        sta, tid = rng.choice(stations), rng.randrange(N_TID)
+        backlog[sta, tid] = 1 - backlog.get((sta, tid), 0)
+        bench.backlog(sta, tid, backlog[sta, tid])
+        if len(bench.busy_queue) < 2:
+            sta, tid = rng.choice(stations), rng.randrange(N_TID)
+            busy[sta, tid] = 1 - busy.get((sta, tid), 0)
+            bench.set_busy(sta, tid, busy[sta, tid])
+        if len(bench.cmd_queue) < 2:
+            sta = rng.choice(stations)
+            roll = rng.random()
+            if roll < 0.5:
+                bench.commit(sta, sleep=int(rng.random() < 0.3))
+            elif roll < 0.9:
+                bench.commit(sta, radios=rng.randrange(8))
+            else:
+                bench.commit(sta, enable=int(rng.random() < 0.8))
+        await bench.cycles(1)
+    dut._log.info(f"backlog queue {len(bench.bl_queue)}, commit queue {len(bench.cmd_queue)} "
+                  f"behind at the end of the burst")
+    if len(bench.bl_queue) > 2 or len(bench.cmd_queue) > 2:
+        bench.fail("stimulus fell behind the event rate")
+
+    # Every busy flag cleared, lanes stopped, then every ring with an
+    # eligible station must present one
+    for lane in lanes:
+        lane.take_rate = 0.0
+    await bench.cycles(200)
+    for (sta, tid), value in busy.items():
+        if value and (sta, tid) not in bench.claimed:
+            bench.set_busy(sta, tid, 0)
+    await bench.check_tim()
+    waiting = {(radio, ac) for radio in range(N_RADIO) for ac in range(N_AC)
+               if any(bench.model.eligible(sta, radio, ac, bench.now) for sta in stations)}
+    for _ in range(3000):
+        waiting = {key for key in waiting if bench.cand(*key) is None}
+        if not waiting:
+            break
+        await bench.cycles(1)
+    if waiting:
+        bench.fail(f"rings {sorted(waiting)} present no candidate")
+    dut._log.info(f"{bench.tim_events} TIM events, {sum(lane.batches for lane in lanes)} batches")
+    bench.check()
+
+
+@cocotb.test()
+async def test_join_flood(dut):
+    """Queues that drain and refill every few cycles post a join each time."""
+    bench = Bench(dut, num_sta=16, seed=18)
+    await bench.reset()
+    rng = bench.rng
+    stations = range(8)
+    for sta in stations:
+        bench.commit(sta, enable=1, radios=0b111, weight=2)
+    await bench.drain()
+    mpdu = {sta: 1000 << 8 for sta in stations}
+    lanes = [Lane(bench, radio, 1, mpdu, take_rate=0.2) for radio in range(N_RADIO)]
+
+    backlog = {sta: 0 for sta in stations}
+    for _ in range(3000):
+        sta = rng.choice(stations[:3]) if rng.random() < 0.7 else rng.choice(stations)
+        backlog[sta] = 1 - backlog[sta]
+        bench.backlog(sta, 0, backlog[sta])
+        await bench.cycles(1)
+    for sta in stations:
+        if not backlog[sta]:
+            bench.backlog(sta, 0, 1)
+    await bench.drain()
+    for lane in lanes:
+        lane.take_rate = 1.0
+    for radio in range(N_RADIO):
+        for sta in stations:
+            if not await bench.wait_presented(radio, 1, sta, 2000):
+                bench.fail(f"station {sta} not presented on radio {radio}")
+    bench.check()

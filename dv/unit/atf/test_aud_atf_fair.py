@@ -2,13 +2,16 @@
 # test_aud_atf_fair.py  Airtime fairness of the scheduler
 # ============================================================================
 
+import math
+
 import cocotb
 
 from unit.atf.atf_model import AC_TIDS, N_AC
 from unit.atf.test_aud_atf import AC_DEFAULT, Bench, Lane
 
 
-async def fairness(dut, stations, radios, batches, seed, stream=False):
+async def fairness(dut, stations, radios, batches, seed, stream=False, air_range=(100, 3000),
+                   log_rates=False):
     ac = 1
     cfg = [dict(AC_DEFAULT) for _ in range(N_AC)]
     cfg[ac].update(txop_limit=16000, quantum=3000)
@@ -19,8 +22,13 @@ async def fairness(dut, stations, radios, batches, seed, stream=False):
     mpdu = {}
     for sta in range(stations):
         bench.commit(sta, enable=1, radios=(1 << radios) - 1, weight=weights[sta])
-        # MPDU airtime from 100 to 3,000 units of 1/16 us, under weight x quantum
-        mpdu[sta] = rng.randrange(100, 3000) << 8
+        # MPDU airtime in 1/16 us, at most weight x quantum
+        low, high = air_range
+        if log_rates:
+            air = int(math.exp(rng.uniform(math.log(low), math.log(high))))
+        else:
+            air = rng.randrange(low, high)
+        mpdu[sta] = air << 8
     await bench.drain()
     for sta in range(stations):
         for tid in AC_TIDS[ac]:
@@ -57,10 +65,10 @@ async def fairness(dut, stations, radios, batches, seed, stream=False):
             bench.fail(f"station {sta} weight {weights[sta]}: share {share:.4f}, "
                        f"target {target:.4f} ({error:+.2%})")
     elapsed = bench.cycle - start
-    dut._log.info(f"{sum(lane.batches for lane in lanes)} batches on {radios} radios in "
-                  f"{elapsed} cycles, worst share error {worst:.2%}, failed opens "
-                  f"{[lane.failed_opens for lane in lanes]}, lane cycles without a candidate "
-                  f"{idle}")
+    dut._log.info(f"{sum(lane.batches for lane in lanes)} batches of {stations} stations on "
+                  f"{radios} radios in {elapsed} cycles, worst share error {worst:.2%}, failed "
+                  f"opens {[lane.failed_opens for lane in lanes]}, lane cycles without a "
+                  f"candidate {idle} ({sum(idle) / (elapsed * radios):.1%})")
     bench.check()
 
 
@@ -74,3 +82,10 @@ async def test_fairness(dut):
 async def test_fairness_three_radios(dut):
     """Weighted shares of 32 multi-link stations on three radios at batch pace."""
     await fairness(dut, stations=32, radios=3, batches=4500, seed=18, stream=True)
+
+
+@cocotb.test()
+async def test_fairness_64(dut):
+    """Weighted shares of 64 stations on one ring, rates from 20 to 3,000 units per MPDU."""
+    await fairness(dut, stations=64, radios=1, batches=4000, seed=19, air_range=(20, 3000),
+                   log_rates=True)
