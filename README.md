@@ -63,10 +63,30 @@ models and `make synth` synthesizes the full-size design.
 
 ## Measured results
 
-Only figures that a make target measured are given here.
+Only figures that a make target measured are given here. The simulated
+figures come from `make test` (entry of `dv/testlist.py` in parentheses), at
+the cycle level, and are converted to rates at the 480 MHz target clock.
 
 | Quantity | Target | Measured | Make target |
 | --- | --- | --- | --- |
+| Enqueue and dequeue rate, 1,024 stations, buffer 92% to 94% full, 10% loss | 120 M/s each | 120.0 M/s enqueue, 133.6 M/s dequeue | `make test` (`top_target_throughput`) |
+| First MPDU after the request, three radios at once | 40 cycles | 27 cycles | `make test` (`top_target_batch`) |
+| MPDU rate within batches of 1 to 1,024 MPDUs | 0.8 per cycle | 0.992 per cycle | `make test` (`top_target_batch`) |
+| Airtime share, 64 stations, weights 1 to 4, codes 4 to 65,535, 4,000 batches | within 3% | within 3.41% | `make test` (`top_target_fairness`) |
+| Reciprocal relative error, all 65,535 codes | 2^-22 | 0.2742 x 2^-22 (code 64,265) | `make test` (`rcp_recip_exhaustive`) |
+| Batch airtime error, codes 200 to 65,535 at the top level | 0.05% | 0.0183% | `make test` (`top_target_airtime`) |
+| Lane rate with three lanes, a completion walk and enqueue in the buffer | 0.8 per cycle | 1.0 per cycle | `make test` (`buf_unit`) |
+| Protocol models, full exploration | no error | 3,141,346 and 1,507,248 states, no error | `make model` |
 
 ## Known issues
 
+- The airtime share of `top_target_fairness` is within 3.41% of the weighted
+  share, against the required 3%. The test sits at the limit of the parameter
+  rule (weight times quantum equal to the largest MPDU airtime), where a batch
+  window that cuts rounds adds error of its own.
+- The first MPDU comes later than 40 cycles (48 cycles with one candidate
+  passed over, 76 with two) when a request must pass over candidates whose head
+  frames have all expired (`top_plan_latency`). Each candidate passed over costs
+  one open of about 25 cycles, because a lane has one open outstanding.
+- A lane can find no candidate for some cycles after a ring's round ends,
+  because a ring is visited at most once every 3 cycles.
