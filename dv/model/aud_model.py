@@ -142,7 +142,8 @@ QUEUED, RETRY, INFLIGHT, RELEASING, RETURNED = "queued", "retry", "inflight", "r
 
 class Frame:
     __slots__ = ("desc", "cycle", "state", "tentative", "may_admit", "admitted", "expect", "sn",
-                 "failures", "send_key", "counted_lo", "counted_hi", "status", "deleted")
+                 "failures", "send_key", "counted_lo", "counted_hi", "status", "deleted",
+                 "returned_cycle")
 
     def __init__(self, desc, cycle):
         self.desc = desc
@@ -159,6 +160,7 @@ class Frame:
         self.counted_hi = False
         self.status = None
         self.deleted = False
+        self.returned_cycle = None
 
     @property
     def key(self):
@@ -235,6 +237,7 @@ class Batch:
     measured: int = None
     completed: bool = False
     beat_cycles: list = field(default_factory=list)
+    ba_index: int = None
 
     @property
     def sns(self):
@@ -281,7 +284,7 @@ class Model:
         self.counters = {}
         self.bars_expected = []
         self.bars_optional = []
-        self.bars_seen = []
+        self.bars_seen = []          # (radio, sta, tid, ssn, cycle)
         self.irq_must = 0
         self.irq_may = 0
         self.parked = []
@@ -566,6 +569,7 @@ class Model:
             queue.expired_count += 1
         frame.state = RETURNED
         frame.status = record.status
+        frame.returned_cycle = cycle
         self.returned += 1
         self._recount(frame)
         self.stats[STATUS_NAME[record.status]] += 1
@@ -832,8 +836,7 @@ class Model:
         if queue.inflight is not batch:
             self.fail(f"testbench completed a batch that is not in flight: {batch.sta}"
                       f" {batch.tid} tag {batch.tag}")
-        last = batch.frames[-1].sn
-        if 1 <= (ssn - last - 1) % SN_MOD <= 2047:
+        if 1 <= (ssn - queue.next_sn) % SN_MOD <= 2047:
             self.irq_must |= irq_proto(batch.radio)
             self.irq_may |= irq_proto(batch.radio)
             beats = 0
@@ -901,7 +904,7 @@ class Model:
     def bar(self, radio, word, cycle):
         request = BarRequest.decode(word)
         entry = (radio, request.sta, request.tid, request.ssn)
-        self.bars_seen.append(entry)
+        self.bars_seen.append(entry + (cycle,))
         for pending in (self.bars_expected, self.bars_optional):
             if entry in pending:
                 pending.remove(entry)

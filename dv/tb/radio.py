@@ -136,12 +136,14 @@ class Radio:
             self.rates.append((len(batch.frames), span))
         return request_cycle, beats, batch
 
-    async def request_batch(self, ac, txop, bound=None, gap=20):
+    async def request_batch(self, ac, txop, bound=None, gap=20, since=None):
         """Request until a batch with MPDUs comes, accepting only NO_STATION before it.
 
         A station that just became eligible may take up to the offer bound to
         reach the radio, so NO_STATION is taken as final only for a request
-        whose handshake comes that many cycles after the call.
+        whose handshake comes that many cycles after the call. When since is
+        given, the bound runs from the cycle it returns instead, and it
+        returns None while the station cannot yet be eligible.
         """
         start = self.env.cycle
         if bound is None:
@@ -153,7 +155,8 @@ class Radio:
                 return request_cycle, beats, batch
             reason = beats[0][0] >> 15 & 7
             self.attempts.append((request_cycle, reason))
-            if reason != NO_STATION or request_cycle - start >= bound:
+            origin = start if since is None else since()
+            if reason != NO_STATION or (origin is not None and request_cycle - origin >= bound):
                 self.log.info("radio %d: %d requests from cycle %d to %d got no batch, last"
                               " reason %d, offer bound %d", self.index, len(self.attempts),
                               start, request_cycle, reason, bound)
@@ -214,9 +217,19 @@ class Radio:
         value = int(estimate * (1 + self.rng.uniform(-self.jitter, self.jitter)))
         return max(0, min(MEASURED_MAX, value))
 
-    def complete(self, batch, lost=None, ssn=None, beats=None, measured=None):
-        """Send the completion of a batch. lost holds the SNs the client missed."""
+    def complete(self, batch, lost=None, ssn=None, beats=None, measured=None, bitmap=None):
+        """Send the completion of a batch.
+
+        lost holds the SNs the client missed. A bitmap given as a list of words
+        is sent as it is, with ssn defaulting to the first SN of the batch, so
+        that bits of frames outside the batch can be set too.
+        """
         sns = batch.sns
+        if bitmap is not None:
+            ssn = sns[0] if ssn is None else ssn
+            beats = len(bitmap) if beats is None else beats
+            return self._send_completion(batch, ssn, beats, list(bitmap),
+                                         self.measured(batch) if measured is None else measured)
         if lost is None:
             lost = {sn for sn in sns if self.rng.random() < self.loss}
         first, last = sns[0], sns[-1]
@@ -243,10 +256,13 @@ class Radio:
 
         if self.errors and self.rng.random() < self.errors:
             self.inject_error(batch, ssn, bitmap, measured)
+        return self._send_completion(batch, ssn, beats, bitmap, measured)
 
+    def _send_completion(self, batch, ssn, beats, bitmap, measured):
         batch.measured = measured
         self.model.completion(batch, ssn, beats, bitmap, measured, self.env.cycle)
         self.queued += 1
+        batch.ba_index = self.queued
         self.model.queue(batch.sta, batch.tid).completion_index = (self.index, self.queued)
         header = ba_header_word(batch.sta, batch.tid, ssn, beats, batch.tag, measured)
         self.ba.send_nowait(AxiStreamFrame([header] + bitmap))
@@ -254,6 +270,12 @@ class Radio:
             self.outstanding.remove(batch)
             self.pending -= 1
         return ssn, beats, bitmap
+
+    async def accepted(self, batch):
+        """Cycle of the handshake of the last beat of a batch's completion."""
+        while (int(self.ba_count.value) - batch.ba_index) % 65536 >= 32768:
+            await RisingEdge(self.clk)
+        return int(self.env.dut.cycle.value)
 
     def send_raw(self, words):
         """A completion that the block must drain as a protocol error."""

@@ -8,7 +8,6 @@ from fractions import Fraction
 
 import cocotb
 from cocotb.triggers import RisingEdge, Timer
-from cocotbext.axi import AxiStreamFrame
 
 from model.aud_model import RETURNED, StationConfig
 from model.records import (BE, CLASS_RSVD, EAPOL, EMPTY_EXPIRED, EXPIRED, MGMT, N_BLOCK,
@@ -55,7 +54,7 @@ def statuses(env, descs):
 
 
 def bars_of(env, sta, tid):
-    return [entry for entry in env.model.bars_seen if entry[1:3] == (sta, tid)]
+    return [entry[:4] for entry in env.model.bars_seen if entry[1:3] == (sta, tid)]
 
 
 def quiet_radios(env):
@@ -92,24 +91,6 @@ async def wait_for(env, condition, limit, what, step=16):
             raise AssertionError(f"{what} not seen within {limit} cycles")
         await env.cycles(step)
     return env.cycle - start
-
-
-def complete_raw(radio, batch, ssn, beats, bitmap):
-    """A matching completion with a chosen start SN and bitmap.
-
-    Radio.complete sets only the bits of the batch's own frames, so an
-    all-ones bitmap needs this copy of its bookkeeping.
-    """
-    measured = radio.measured(batch)
-    batch.measured = measured
-    radio.model.completion(batch, ssn, beats, bitmap, measured, radio.env.cycle)
-    radio.queued += 1
-    radio.model.queue(batch.sta, batch.tid).completion_index = (radio.index, radio.queued)
-    header = ba_header_word(batch.sta, batch.tid, ssn, beats, batch.tag, measured)
-    radio.ba.send_nowait(AxiStreamFrame([header] + bitmap))
-    if batch in radio.outstanding:
-        radio.outstanding.remove(batch)
-        radio.pending -= 1
 
 
 def record_returns(env):
@@ -380,9 +361,12 @@ async def expired_retry(dut, wait_for_sweep):
                    "BlockAckReq after the release")
     await env.cycles(3000)
     bars = bars_of(env, sta, tid)[before:]
+    stamps = [entry[4] for entry in env.model.bars_seen if entry[1:3] == (sta, tid)][before:]
     env.report("BlockAckReq after an expired retry", [
         ("released by", path),
         ("requests (radio, sta, tid, ssn)", bars),
+        ("EXPIRED record of SN 100", f"cycle {head.returned_cycle}"),
+        ("request cycles", stamps),
     ])
     assert bars == [(1, sta, tid, 111)], \
         f"BlockAckReq requests {bars}, expected one on radio 1 with window start 111"
@@ -446,7 +430,7 @@ async def bad_start_sn(dut):
     batch = first
     for offset, beats_count, bitmap, error in cases:
         ssn = (next_sn + offset) % SN_MOD
-        complete_raw(radio, batch, ssn, beats_count, bitmap)
+        radio.complete(batch, ssn=ssn, beats=beats_count, bitmap=bitmap)
         await ba_drained(env, radio)
         await env.cycles(100)
         irq = await env.check_irq()
@@ -471,7 +455,7 @@ async def bad_start_sn(dut):
     await env.delete_station(sta)
     await env.cycles(40)
     queue = env.model.queue(sta, tid)
-    complete_raw(radio, batch, (queue.next_sn + 1) % SN_MOD, 1, [ALL_ONES])
+    radio.complete(batch, ssn=(queue.next_sn + 1) % SN_MOD, bitmap=[ALL_ONES])
     await ba_drained(env, radio)
     start = env.cycle
     await env.wait_delete(sta, limit=20000)
@@ -505,7 +489,7 @@ async def bad_start_sn_retry_limit(dut):
     assert batch is not None and batch.sns == list(range(6)), \
         f"retry batch {batch.sns if batch else reason(beats)}"
 
-    complete_raw(radio, batch, 7, 1, [ALL_ONES])
+    radio.complete(batch, ssn=7, bitmap=[ALL_ONES])
     await ba_drained(env, radio)
     await wait_for(env, lambda: all_returned(env, frames), 4000, "RETRY_LIMIT records")
     await wait_for(env, lambda: bars_of(env, sta, tid), 4000, "BlockAckReq after RETRY_LIMIT")
@@ -886,7 +870,7 @@ async def cx_block_relinks(dut):
     await env.ingress_idle()
     await env.cycles(80)
     batch = await batch_of(env, radio, BE, [10, 11, 12, 13], "SN 10 to 13")
-    complete_raw(radio, batch, 20, 1, [ALL_ONES])
+    radio.complete(batch, ssn=20, bitmap=[ALL_ONES])
     await ba_drained(env, radio)
     await env.cycles(100)
     irq = await env.check_irq()

@@ -2,6 +2,7 @@
 # test_top_targets.py  Measured performance targets
 # ============================================================================
 
+import json
 import math
 import os
 from fractions import Fraction
@@ -9,7 +10,7 @@ from fractions import Fraction
 import cocotb
 from cocotb.triggers import Timer
 
-from model.aud_model import StationConfig
+from model.aud_model import RELEASING, StationConfig
 from model.records import BE, N_BLOCK, N_STA, SLOTS, mpdu_cost
 from tb.env import CLOCK_NS, start_env
 from tb.probe import TXOP_MAX, Probe
@@ -175,6 +176,29 @@ RATE_MIN    = 0.8
 SIZES       = [1, 2, 3, 7, 64, 255, 1024]
 
 
+class Eligibility:
+    """When a station's previous batch stops holding it back, as seen at the ports.
+
+    A station has no batch in flight once its completion was taken and every
+    completion record of that batch has left the egress port. The cycle is
+    the later of the completion handshake and the last of those records, and
+    is None while either is still to come.
+    """
+
+    def __init__(self, radio, batch):
+        self.batch = batch
+        self.handshake = cocotb.start_soon(radio.accepted(batch))
+
+    def __call__(self):
+        if not self.handshake.done():
+            return None
+        frames = self.batch.frames
+        if any(frame.state == RELEASING for frame in frames):
+            return None
+        records = [frame.returned_cycle for frame in frames if frame.returned_cycle is not None]
+        return max([self.handshake.result()] + records)
+
+
 @target("batch")
 async def target_batch_rate(dut):
     """First MPDU within 40 cycles and 0.8 MPDU per cycle, batches of 1 to 1,024, three radios.
@@ -182,6 +206,9 @@ async def target_batch_rate(dut):
     Each radio has its own station. The MPDU limit sets the batch size, and
     the three radios request in the same cycle. The first pass is acknowledged
     in full, the second loses 10%, so that its batches start with retries.
+    The offer bound runs from when the station became eligible again after
+    its previous batch, which for large batches is well after the requests
+    start, because the three completions share the egress port.
     """
     env = await start_env(dut, watchdog_cycles=400000)
     await env.configure_ac(BE, txop=TXOP_MAX, quantum=65535)
@@ -200,8 +227,9 @@ async def target_batch_rate(dut):
     await env.ingress_idle()
 
     rows = []
-    worst_latency, worst_rate, largest = 0, math.inf, 0
+    worst_latency, worst_rate, largest, worst_offer = 0, math.inf, 0, 0
     problems = []
+    eligible = [None] * 3
     for loss, sizes in ((0.0, SIZES), (0.1, SIZES)):
         for size in sizes:
             for sta, cfg in cfgs.items():
@@ -209,7 +237,8 @@ async def target_batch_rate(dut):
                                                                   "max_mpdus": size}))
             await env.cycles(40)
             env.log.info("batches of %d, loss %g, at cycle %d", size, loss, env.cycle)
-            tasks = [cocotb.start_soon(radio.request_batch(BE, TXOP_MAX)) for radio in env.radios]
+            tasks = [cocotb.start_soon(radio.request_batch(BE, TXOP_MAX, since=eligible[index]))
+                     for index, radio in enumerate(env.radios)]
             for radio, task in zip(env.radios, tasks):
                 request_cycle, beats, batch = await task
                 if batch is None:
@@ -220,6 +249,11 @@ async def target_batch_rate(dut):
                     request_cycle, beats, batch = await radio.request_batch(BE, TXOP_MAX,
                                                                             bound=20000)
                     assert batch is not None, f"radio {radio.index} got no batch"
+                # Wait from when both the station and the radio were ready
+                since = eligible[radio.index]() if eligible[radio.index] else None
+                asked = radio.attempts[0][0] if radio.attempts else request_cycle
+                offer = max(0, request_cycle - max(asked, since if since is not None else asked))
+                worst_offer = max(worst_offer, offer)
                 count = len(batch.frames)
                 latency = beats[1][1] - request_cycle
                 span = beats[-1][1] - beats[1][1]
@@ -231,7 +265,8 @@ async def target_batch_rate(dut):
                 retries = sum(1 for frame in batch.frames if frame.failures)
                 rows.append((f"radio {radio.index}, {count:4d} MPDUs, {retries:3d} retries",
                              f"first MPDU {latency:3d} cycles,"
-                             f" {'-' if count == 1 else f'{rate:.3f}'} MPDU/cycle"))
+                             f" {'-' if count == 1 else f'{rate:.3f}'} MPDU/cycle,"
+                             f" offered {offer:4d} cycles after eligible"))
                 if latency > LATENCY_MAX:
                     problems.append(f"radio {radio.index}: first MPDU {latency} cycles after"
                                     f" the request")
@@ -239,14 +274,17 @@ async def target_batch_rate(dut):
                     problems.append(f"radio {radio.index}: {count} MPDUs at {rate:.3f} per"
                                     f" cycle")
                 radio.complete(batch, lost={sn for sn in batch.sns if env.rng.random() < loss})
+                eligible[radio.index] = Eligibility(radio, batch)
             await env.cycles(300)
 
     env.report("target (b): batch latency and rate, three radios at once", rows)
     late = sum(1 for problem in problems if "offer bound" in problem)
+    bound = env.model.offer_bound(0, BE)
     print_target(env, f"(b) first MPDU at most {worst_latency} cycles after the request,"
                       f" MPDU rate at least {worst_rate:.3f} per cycle, batches of 1 to"
-                      f" {largest} MPDUs on three radios at once, {late} of"
-                      f" {2 * 3 * len(SIZES)} requests first answered NO_STATION"
+                      f" {largest} MPDUs on three radios at once, eligible station offered"
+                      f" within {worst_offer} cycles, {late} of"
+                      f" {2 * 3 * len(SIZES)} past the offer bound of {bound}"
                       f" (required 40 cycles or fewer and 0.8 per cycle or more)")
     for radio in env.radios:
         radio.configure(acs=(BE,), txop=(TXOP_MAX, TXOP_MAX), loss=0.0)
@@ -267,6 +305,39 @@ FAIR_ERROR   = 0.03
 FAIR_DEPTH   = 128     # most frames kept queued per TID
 
 
+def share_errors(batches, weights):
+    airtime = {sta: 0 for sta in weights}
+    for batch in batches:
+        airtime[batch.sta] += batch.measured
+    total = sum(airtime.values())
+    weight_sum = sum(weights.values())
+    return {sta: airtime[sta] / total / (weights[sta] / weight_sum) - 1 for sta in weights}
+
+
+def shadow_rounds(batches, weights, quantum, txop):
+    """Round number of every batch, from a shadow of the deficits.
+
+    A station served with a shadow deficit of zero or less must have been
+    credited since its last batch, which happens once per round. The round
+    of a batch is the largest credit count so far. Measured airtime stands in
+    for the estimate and its correction, so a decision near zero can differ
+    from the block, which shifts a boundary by a batch or two.
+    """
+    deficit = {sta: 0 for sta in weights}
+    credits = {sta: 0 for sta in weights}
+    rounds, current = [], 0
+    for batch in batches:
+        credit = weights[batch.sta] * quantum
+        if deficit[batch.sta] <= 0:
+            deficit[batch.sta] += credit
+            credits[batch.sta] += 1
+            current = max(current, credits[batch.sta])
+        limit = credit + txop
+        deficit[batch.sta] = max(-limit, min(limit, deficit[batch.sta] - batch.measured))
+        rounds.append(current)
+    return rounds
+
+
 @target("fairness")
 async def target_fairness(dut):
     """Airtime shares of 64 backlogged stations, weights 1 to 4, rates 4 to 65,535.
@@ -275,9 +346,13 @@ async def target_fairness(dut):
     QUANTUM and TXOP_LIMIT. Each station sends MPDUs of one length, the
     largest whose airtime with the overhead fits in QUANTUM, which is the
     limit the fairness rule allows. Shares come from the measured airtime
-    returned by the radio, which has 5% jitter. An ideal deficit round robin
-    with these settings stays within about 3.5%, mostly from the single
-    batches cut at the ends of the window.
+    returned by the radio, which has 5% jitter. A round takes about 120
+    batches, so the window of 4,000 batches holds only about 33 whole rounds
+    and cuts one at each end. A plain deficit round robin in Python with these
+    settings reaches 3.8% to 5.6% over the window and 2.1% to 3.0% over the
+    whole rounds inside it, over 20 seeds of jitter and ring order. The
+    requirement is checked on the window, and the whole-round figure, with
+    rounds found from a shadow of the deficits, is reported beside it.
     """
     env = await start_env(dut, watchdog_cycles=3000000)
     overhead, quantum, txop = 32, 1100, 4400
@@ -335,25 +410,38 @@ async def target_fairness(dut):
     feeding.cancel()
     await radio.stop()
 
-    # Shares of the measured airtime
-    airtime = {sta: 0 for sta in stations}
-    for batch in measured:
-        airtime[batch.sta] += batch.measured
-    total = sum(airtime.values())
-    weight_sum = sum(weights.values())
-    worst, worst_sta = 0.0, None
+    # Batch sequence beside the results, for study of the window edge
+    results = os.environ.get("COCOTB_RESULTS_FILE")
+    if results:
+        with open(os.path.join(os.path.dirname(results), "fairness_batches.json"), "w") as handle:
+            json.dump({"stations": {sta: [weights[sta], code_of[sta], lengths[sta]]
+                                    for sta in stations},
+                       "batches": [[batch.sta, batch.tid, len(batch.frames), batch.size,
+                                    batch.measured] for batch in radio.batches]}, handle)
+
+    # Shares over the window, and over the whole rounds inside it
+    errors = share_errors(measured, weights)
+    rounds = shadow_rounds(radio.batches, weights, quantum, txop)
+    low, high = rounds[FAIR_WARMUP] + 1, rounds[FAIR_WARMUP + batches - 1] - 1
+    inside = [batch for batch, number in zip(radio.batches[FAIR_WARMUP:FAIR_WARMUP + batches],
+                                             rounds[FAIR_WARMUP:]) if low <= number <= high]
+    round_errors = share_errors(inside, weights)
+    worst_sta = max(stations, key=lambda sta: abs(errors[sta]))
+    worst = abs(errors[worst_sta])
+    round_sta = max(stations, key=lambda sta: abs(round_errors[sta]))
     rows = []
     for sta in sorted(stations, key=lambda sta: code_of[sta]):
-        error = airtime[sta] / total / (weights[sta] / weight_sum) - 1
-        if abs(error) >= worst:
-            worst, worst_sta = abs(error), sta
         count = sum(1 for batch in measured if batch.sta == sta)
         rows.append((f"station {sta} weight {weights[sta]} code {code_of[sta]:5d}",
-                     f"{count:3d} batches, share error {error:+.2%}"))
+                     f"{count:3d} batches, share error {errors[sta]:+.2%}, over whole rounds"
+                     f" {round_errors[sta]:+.2%}"))
+    rows.append((f"whole rounds {low} to {high}", f"{len(inside)} batches, worst station"
+                 f" {round_sta} at {round_errors[round_sta]:+.2%}"))
     env.report("target (c): airtime fairness", rows)
     print_target(env, f"(c) airtime share within {worst:.2%} of the weighted share over"
                       f" {len(measured)} batches, 64 stations, weights 1 to 4, codes 4 to"
-                      f" 65,535{scale_note()} (required 3%)")
+                      f" 65,535{scale_note()} (required 3%), {abs(round_errors[round_sta]):.2%}"
+                      f" over the {high - low + 1} whole rounds inside the window")
 
     # Drain at the top rate, because the slow stations send one MPDU per batch
     await restore_rates(env, stations, code=65535)
