@@ -280,11 +280,20 @@ module aud_csr
   // ==========================================================================
 
   logic [31:0] rdata;
-  logic [6:0]  tim_word;
+  logic [4:0]  tim_word;
   logic [1:0]  tim_radio;
 
+  logic [N_STA-1:0] tim_row;
+
   assign tim_radio = 2'((addr - A_TIM) >> 7);
-  assign tim_word  = 7'(((addr - A_TIM) >> 2) & 12'h1F);
+
+  always_comb begin
+    tim_row = tim_r[0];
+    for (int r = 1; r < N_RADIO; r++) begin
+      if (32'(tim_radio) == r) tim_row = tim_r[r];
+    end
+  end
+  assign tim_word  = 5'((addr - A_TIM) >> 2);
 
   always_comb begin
     rdata = '0;
@@ -327,7 +336,7 @@ module aud_csr
       A_CNT_AIR_LO:  rdata = snapshot[2*CNT_W+:32];
       A_CNT_AIR_HI:  rdata = 32'(snapshot[2*CNT_W+32+:CNT_W-32]);
       default: begin
-        if (is_tim && 32'(tim_radio) < N_RADIO) rdata = tim_r[tim_radio][tim_word*32+:32];
+        if (is_tim) rdata = tim_row[tim_word*32+:32];
       end
     endcase
   end
