@@ -5,8 +5,8 @@
 # gatesyn tools/synth.tcl OUT_DIR TOP FILELIST SDC PLATFORM_DIR [NAME=VALUE ..]
 #
 # Words of the form NAME=VALUE after the platform are parameters of the top.
-# SYNTH_KEEP names the modules that keep their ports, SYNTH_THREADS the
-# thread count.
+# SYNTH_KEEP names the modules that keep their ports (none by default),
+# SYNTH_EFFORT the effort of synthesize and SYNTH_THREADS the thread count.
 
 lassign $argv out_dir top filelist sdc_file platform_dir
 set parameters [lrange $argv 5 end]
@@ -78,7 +78,11 @@ if {[llength [get_ports -quiet i_rst_n]]} {
 if {[info exists ::env(SYNTH_THREADS)]} {
   set_thread_count $::env(SYNTH_THREADS)
 }
-synthesize
+set effort medium
+if {[info exists ::env(SYNTH_EFFORT)] && $::env(SYNTH_EFFORT) ne ""} {
+  set effort $::env(SYNTH_EFFORT)
+}
+synthesize -effort $effort
 
 report_results                     > $out_dir/results.rpt
 report_estimate -path_count 4      > $out_dir/estimate.rpt
@@ -86,8 +90,36 @@ report_cell_usage                  > $out_dir/cells.rpt
 report_memories                    > $out_dir/memories.rpt
 report_checks -group_path_count 20 > $out_dir/paths.rpt
 
-# Worst estimated path of each module, and the longest paths overall
+# Worst estimated path of each unit, and the longest paths overall. In a
+# flat build the unit is taken from the instance name of the endpoint, or of
+# the startpoint where the endpoint is a port.
+proc unit_of {module start end} {
+  global top
+  if {$module ne $top} {
+    return $module
+  }
+  foreach name [list $end $start] {
+    if {[regexp {^u_([a-z]+)[./]} $name -> unit]} {
+      return aud_$unit
+    }
+  }
+  return $top
+}
+
+proc is_port {name} {
+  return [expr {![string match */* $name] || [regexp {^u_[a-z]+/[io]_} $name]}]
+}
+
+proc keep_worst {table_name entry} {
+  upvar $table_name table
+  set unit [lindex $entry 1]
+  if {![dict exists $table $unit] || [lindex $entry 0] < [lindex [dict get $table $unit] 0]} {
+    dict set table $unit $entry
+  }
+}
+
 set worst [dict create]
+set worst_internal [dict create]
 set longest {}
 set report [open $out_dir/estimate.rpt]
 foreach line [split [read $report] "\n"] {
@@ -95,9 +127,11 @@ foreach line [split [read $report] "\n"] {
     continue
   }
   if {[regexp {^Path from (\S+) to (\S+): .* slack (\S+)} $line -> start end slack]} {
-    lappend longest [list $slack $module $start $end]
-    if {![dict exists $worst $module] || $slack < [lindex [dict get $worst $module] 0]} {
-      dict set worst $module [list $slack $module $start $end]
+    set entry [list $slack [unit_of $module $start $end] $start $end]
+    lappend longest $entry
+    keep_worst worst $entry
+    if {![is_port $start] && ![is_port $end]} {
+      keep_worst worst_internal $entry
     }
   }
 }
@@ -105,17 +139,34 @@ close $report
 
 set summary [open $out_dir/units.rpt w]
 set row "%-16s %10s  %-44s %s"
-puts $summary "Worst path of each module"
-puts $summary [format $row module "slack (ps)" startpoint endpoint]
-foreach entry [lsort -real -index 0 [dict values $worst]] {
-  lassign $entry slack module start end
-  puts $summary [format $row $module [format %.1f $slack] $start $end]
+foreach {title entries} [list \
+    "Worst path of each unit" [dict values $worst] \
+    "\nWorst path of each unit between registers and macros" [dict values $worst_internal] \
+    "\nLongest paths" [lrange [lsort -real -index 0 $longest] 0 19]] {
+  puts $summary $title
+  puts $summary [format $row unit "slack (ps)" startpoint endpoint]
+  foreach entry [lsort -real -index 0 $entries] {
+    lassign $entry slack unit start end
+    puts $summary [format $row $unit [format %.1f $slack] $start $end]
+  }
 }
-puts $summary "\nLongest paths"
-puts $summary [format $row module "slack (ps)" startpoint endpoint]
-foreach entry [lrange [lsort -real -index 0 $longest] 0 19] {
-  lassign $entry slack module start end
-  puts $summary [format $row $module [format %.1f $slack] $start $end]
+close $summary
+
+# Macro count by type
+report_cell_usage -flat > $out_dir/cells_flat.rpt
+set macros [dict create]
+set report [open $out_dir/cells_flat.rpt]
+foreach line [split [read $report] "\n"] {
+  if {[regexp {^\s*(\d+)\s+(\S+)\s+(fake\S+)} $line -> count area cell]} {
+    dict incr macros $cell $count
+  }
+}
+close $report
+
+set summary [open $out_dir/macros.rpt w]
+puts $summary [format "%-24s %6s" macro count]
+dict for {cell count} [lsort -stride 2 $macros] {
+  puts $summary [format "%-24s %6d" $cell $count]
 }
 close $summary
 

@@ -24,15 +24,19 @@ ELAB_CMD      = $(GATESYN) lint $(ELAB_FLAGS) -f rtl/aud_top.f && \
 	$(GATESYN) lint $(ELAB_FLAGS) -DAUD_RAM_MACROS --ours $(MACRO_MODELS) \
 	$(addprefix --blackbox ,$(MACRO_NAMES)) -f rtl/aud_top.f
 
-# Full-size synthesis at the slow corner with RAMs mapped to macros. A unit
-# can be built alone with SYNTH_TOP=aud_<unit>, from rtl/aud_<unit>.f.
+# Full-size synthesis at the slow corner with RAMs mapped to macros, flat
+# and at high effort. A unit can be built alone with SYNTH_TOP=aud_<unit>,
+# from rtl/aud_<unit>.f. SYNTH_HIER=1 keeps the ports of every unit, for a
+# per-unit estimate and for equivalence checks unit by unit.
 SYNTH_TOP    ?= aud_top
 SYNTH_DIR    ?= $(BUILD)/synth
+SYNTH_EFFORT ?= high
+SYNTH_HIER   ?= 0
 SYNTH_UNITS  := aud_ing aud_buf aud_rcp aud_atf aud_agg aud_bat aud_csr
-SYNTH_KEEP   ?= $(if $(filter aud_top,$(SYNTH_TOP)),$(foreach unit,$(SYNTH_UNITS),$(if \
-	$(wildcard rtl/$(unit).sv),$(unit))))
+SYNTH_KEEP   ?= $(if $(filter 1,$(SYNTH_HIER)),$(if $(filter aud_top,$(SYNTH_TOP)),$(foreach \
+	unit,$(SYNTH_UNITS),$(if $(wildcard rtl/$(unit).sv),$(unit)))))
 SYNTH_CMD     = test -n "$(FLOW_HOME)" && mkdir -p $(SYNTH_DIR) && \
-	{ SYNTH_THREADS=$(JOBS) SYNTH_KEEP="$(SYNTH_KEEP)" \
+	{ SYNTH_THREADS=$(JOBS) SYNTH_KEEP="$(SYNTH_KEEP)" SYNTH_EFFORT=$(SYNTH_EFFORT) \
 	$(GATESYN) $(TOOLS_DIR)/synth.tcl $(SYNTH_DIR) $(SYNTH_TOP) rtl/$(SYNTH_TOP).f \
 	syn/aud_top.sdc $(PLATFORM_DIR) > $(SYNTH_DIR)/synth.log 2>&1 || \
 	{ grep -h ERROR $(SYNTH_DIR)/synth.log; exit 1; }; }
