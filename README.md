@@ -77,6 +77,9 @@ the cycle level, and are converted to rates at the 480 MHz target clock.
 | Batch airtime error, codes 200 to 65,535 at the top level | 0.05% | 0.0183% | `make test` (`top_target_airtime`) |
 | Lane rate with three lanes, a completion walk and enqueue in the buffer | 0.8 per cycle | 1.0 per cycle | `make test` (`buf_unit`) |
 | Protocol models, full exploration | no error | 3,141,346 and 1,507,248 states, no error | `make model` |
+| Clock at the slow corner, synthesis with a layout estimate | 480 MHz | met, +10 ps at 2,083 ps | `make synth` |
+| Cells, registers, area | | 285,475 cells, 65,115 registers, 637,548 um^2 | `make synth` |
+| RAM macros | | 104 SRAM (2,048 x 39), 900 register files (128 x 64) | `make synth` |
 
 ## Known issues
 
