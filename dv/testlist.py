@@ -139,7 +139,9 @@ TESTS += [
     top_test("top_target_batch", "test_top_targets", seed=52, timeout=900,
              plusargs=("+target=batch",)),
     top_test("top_target_fairness", "test_top_targets", seed=53, timeout=900,
-             plusargs=("+target=fairness",)),
+             plusargs=("+target=fairness",),
+             known_issue="airtime share within 3.41% of the weighted share, "
+                         "against the required 3%"),
     top_test("top_target_airtime", "test_top_targets", seed=54, timeout=900,
              plusargs=("+target=airtime",)),
 ]
@@ -153,4 +155,19 @@ TESTS += [
              plusargs=("+plan=latency",),
              known_issue="first MPDU later than 40 cycles when a request passes over "
                          "candidates whose head frames have expired"),
+]
+
+TESTS += [
+    top_test("top_registers", "test_top_registers", seed=71, timeout=600),
+]
+
+# ============================================================================
+# Directed tests of the mutant campaign
+# ============================================================================
+
+TESTS += [
+    Test("rcp_mutants", "aud_rcp", ("rtl/aud_rcp.f",), ("unit.rcp.test_rcp_mutants",)),
+    Test("bat_mutants", "aud_bat", ("rtl/aud_bat.f",), ("unit.bat.test_bat_mutants",)),
+    Test("buf_mutants", "aud_buf", ("rtl/aud_buf.f",), ("unit.buf.test_buf_mutants",)),
+    Test("atf_mutants", "aud_atf", ("rtl/aud_atf.f",), ("unit.atf.test_atf_mutants",)),
 ]

@@ -1,0 +1,407 @@
+=====================================
+Aoudad-TM Mutant Campaign
+=====================================
+
+1. Mutants
+==========
+
+A mutant is a deliberate one-line bug in the unit RTL, made to check that
+the unit tests notice a wrong line. Mutants are never applied to ``rtl/``.
+Each one is applied to a copy of ``rtl/`` under ``build/mutants/<id>/`` and
+only the test named in its row is run against that copy. The rows are kept
+in ``dv/mutants/table.csv``, and ``make mutants`` runs every row and
+produces the outcomes of section 5.
+
+A mutant is killed when its test fails by a check of the testbench, a
+concurrent assertion or the testbench's own watchdog in simulated time. A
+build error, a wall-clock time-out of the runner or a line that cannot be
+found never counts as a kill. These outcomes are reported as invalid and
+fail the run.
+
+2. Operators
+============
+
+Half of every draw (rounded up) uses the control operators and the rest the
+data operators, as listed below. Each operator changes the first match on
+the line.
+
+=====================  =======  ===============================================
+Operator               Class    Change
+=====================  =======  ===============================================
+``invert_condition``   control  The condition of an ``if`` is negated
+``swap_equality``      control  ``==`` becomes ``!=``, or the reverse
+``drop_term``          control  The operand after ``&&`` or ``||`` is removed
+``stuck_reset``        control  A constant assigned under ``!i_rst_n`` is
+                                inverted
+``swap_add_sub``       data     ``+`` becomes ``-``, or the reverse
+``off_by_one``         data     A decimal constant is raised by one
+=====================  =======  ===============================================
+
+3. Draw
+=======
+
+``dv/mutants/draw.py`` lists every line of ``rtl/aud_*.sv`` on which an
+operator applies. ``aud_pkg.sv``, ``aud_top.sv``, the RAM wrappers and
+``aud_fifo.sv`` are left out, and so are comments, directives, declarations,
+port lists and port connections. Each file is read only up to the line that
+opens its ``ifndef SYNTHESIS`` region, so assertions and other
+simulation-only code are never drawn. Lines already in the table are not drawn again.
+
+The candidate lines are shuffled once with GNU ``shuf``, whose
+``--random-source`` is a 64 KiB byte stream from Python's ``random.Random``
+with the given seed. The same seed on the same RTL gives the same draw. The
+shuffled lines are taken in order, each with an operator chosen by the same
+generator among those that apply, until the control and data counts are
+met. The test column is set to the first entry of ``dv/testlist.py`` whose
+file lists include the unit's own. Later draws only add rows, with the next
+free id:
+
+.. code-block:: sh
+
+   python3 dv/mutants/draw.py --count N --seed S
+
+The draws of the table are listed below.
+
+======  =====  ==============  ==========================================
+Seed    Count  Rows            Reason
+======  =====  ==============  ==========================================
+1       30     1 to 30         First draw
+2       2      31, first 32    Refill after rows 9 and 29 left
+3       1      32              Refill after the first row 32 left
+======  =====  ==============  ==========================================
+
+4. Rows that left
+=================
+
+A row leaves the table only when its mutant does not build or its line is
+gone. Three rows left, all because their mutant does not build, as listed
+below. Each moved a value of an enumeration in a package onto the value of
+another name of the same type, which SystemVerilog refuses. Note that the
+id 32 was given again by the next draw.
+
+=====  ==========================  ============  ============================
+Id     Line                        Operator      Change
+=====  ==========================  ============  ============================
+9      ``aud_bat_pkg.sv:49``       off_by_one    ``OP_RELEASE`` from 2 to 3,
+                                                 the value of ``OP_MATCH``
+29     ``aud_bat_pkg.sv:47``       off_by_one    ``OP_OPEN`` from 0 to 1, the
+                                                 value of ``OP_STORE``
+32     ``aud_agg_pkg.sv:54``       off_by_one    ``CLOSE_SENT`` from 0 to 1,
+                                                 the value of ``CLOSE_EMPTY``
+=====  ==========================  ============  ============================
+
+The rows that left were all data mutants, and a draw of a single row takes
+a control operator, so the table now holds 17 control and 13 data rows.
+
+Row 12 follows its line, which moved from 406 to 415 when ``aud_csr.sv``
+changed. Its text is unchanged.
+
+5. Outcomes
+===========
+
+``dv/mutants/run.py`` copies ``rtl/`` for each row, changes the row's line
+(or the single line elsewhere in the file with the same text, if the line
+has moved) and runs the row's test through ``dv/run_tests.py``. The
+outcomes of ``make mutants`` on the current RTL are given below. The run
+takes about one minute of wall time on 8 jobs.
+
+.. list-table:: Mutant outcomes
+   :header-rows: 1
+   :widths: 4 14 10 20 20 9 6 17
+
+   * - Id
+     - Line
+     - Operator
+     - Original
+     - Mutant
+     - Test
+     - Outcome
+     - Waiver
+   * - 1
+     - ``aud_bat_rx.sv:134``
+     - ``swap_equality``
+     - ``if (gap_r == '0) begin``
+     - ``if (gap_r != '0) begin``
+     - ``bat_mutants``
+     - killed
+     -
+   * - 2
+     - ``aud_atf_sta.sv:400``
+     - ``stuck_reset``
+     - ``sweep_sta_r <= '0;``
+     - ``sweep_sta_r <= '1;``
+     - ``atf_mutants``
+     - killed
+     -
+   * - 3
+     - ``aud_buf_walk.sv:304``
+     - ``stuck_reset``
+     - ``done_r         <= 1'b0;``
+     - ``done_r         <= 1'b1;``
+     - ``buf_mutants``
+     - killed
+     -
+   * - 4
+     - ``aud_bat_walk.sv:101``
+     - ``drop_term``
+     - ``assign job_start   = (state_r == W_IDLE) && (src_request != '0);``
+     - ``assign job_start   = (state_r == W_IDLE);``
+     - ``bat_unit``
+     - killed
+     -
+   * - 5
+     - ``aud_bat_win.sv:173``
+     - ``invert_condition``
+     - ``end else if (o_take_grant) begin``
+     - ``end else if (!(o_take_grant)) begin``
+     - ``bat_mutants``
+     - killed
+     -
+   * - 6
+     - ``aud_rcp_ops.sv:123``
+     - ``swap_add_sub``
+     - ``s2_pp_mid      <= 25'(s1_pp_lh) + 25'(s1_pp_hl);``
+     - ``s2_pp_mid      <= 25'(s1_pp_lh) - 25'(s1_pp_hl);``
+     - ``rcp_mutants``
+     - killed
+     -
+   * - 7
+     - ``aud_bat_win.sv:88``
+     - ``invert_condition``
+     - ``if (!i_rst_n) begin``
+     - ``if (!(!i_rst_n)) begin``
+     - ``bat_mutants``
+     - killed
+     -
+   * - 8
+     - ``aud_atf_walk.sv:373``
+     - ``invert_condition``
+     - ``if (join_go) begin``
+     - ``if (!(join_go)) begin``
+     - ``atf_mutants``
+     - killed
+     -
+   * - 10
+     - ``aud_atf_decide.sv:559``
+     - ``drop_term``
+     - ``o_dec_found         = w_found || w_waiting;``
+     - ``o_dec_found         = w_found;``
+     - ``atf_mutants``
+     - killed
+     -
+   * - 11
+     - ``aud_rcp.sv:68``
+     - ``stuck_reset``
+     - ``sweep_active_r <= 1'b1;``
+     - ``sweep_active_r <= 1'b0;``
+     - ``rcp_mutants``
+     - killed
+     -
+   * - 12
+     - ``aud_csr.sv:415``
+     - ``invert_condition``
+     - ``end else if (ac_commit) begin``
+     - ``end else if (!(ac_commit)) begin``
+     - ``csr_regs``
+     - killed
+     -
+   * - 13
+     - ``aud_atf_decide.sv:327``
+     - ``swap_add_sub``
+     - ``twt_end3_r  <= i_sched.twt_start + i_sched.twt_duration;``
+     - ``twt_end3_r  <= i_sched.twt_start - i_sched.twt_duration;``
+     - ``atf_mutants``
+     - killed
+     -
+   * - 14
+     - ``aud_atf_walk.sv:286``
+     - ``drop_term``
+     - ``assign join_go = join_step && !join_dup;``
+     - ``assign join_go = join_step;``
+     - ``atf_mutants``
+     - killed
+     -
+   * - 15
+     - ``aud_atf_decide.sv:514``
+     - ``off_by_one``
+     - ``o_live_inc[r] = ($signed(join_def[r].deficit) > 0) ||``
+     - ``o_live_inc[r] = ($signed(join_def[r].deficit) > 1) ||``
+     - ``atf_mutants``
+     - killed
+     -
+   * - 16
+     - ``aud_bat_rx.sv:195``
+     - ``swap_equality``
+     - ``if (i_tlast && ((count_r + 1'b1) != {1'b0, header_r.beats})) begin``
+     - ``if (i_tlast && ((count_r + 1'b1) == {1'b0, header_r.beats})) begin``
+     - ``bat_unit``
+     - killed
+     -
+   * - 17
+     - ``aud_agg_lane.sv:389``
+     - ``invert_condition``
+     - ``if (i_tab_valid) begin``
+     - ``if (!(i_tab_valid)) begin``
+     - ``agg_unit``
+     - killed
+     -
+   * - 18
+     - ``aud_bat_del.sv:146``
+     - ``drop_term``
+     - ``if ((state_r == D_IDLE) && i_del_valid) begin``
+     - ``if ((state_r == D_IDLE)) begin``
+     - ``bat_unit``
+     - killed
+     -
+   * - 19
+     - ``aud_rcp.sv:106``
+     - ``drop_term``
+     - ``rate_err_r  <= rate_accept && (i_rate.code < RATE_MIN || int'(i_rate.radio) >= N_RADIO);``
+     - ``rate_err_r  <= rate_accept;``
+     - ``rcp_mutants``
+     - killed
+     -
+   * - 20
+     - ``aud_buf_qstate.sv:356``
+     - ``swap_add_sub``
+     - ``nxt.send.slot  = {1'b0, cm_last_new[SLOT_W-1:0]} + 1'b1;``
+     - ``nxt.send.slot  = {1'b0, cm_last_new[SLOT_W-1:0]} - 1'b1;``
+     - ``buf_unit``
+     - killed
+     -
+   * - 21
+     - ``aud_agg_stream.sv:299``
+     - ``swap_add_sub``
+     - ``expired_nxt = expired_r + 1'b1;``
+     - ``expired_nxt = expired_r - 1'b1;``
+     - ``agg_unit``
+     - killed
+     -
+   * - 22
+     - ``aud_buf_reader.sv:247``
+     - ``off_by_one``
+     - ``head_r <= (head_r == PW'(DEPTH - 1)) ? '0 : head_r + 1'b1;``
+     - ``head_r <= (head_r == PW'(DEPTH - 2)) ? '0 : head_r + 1'b1;``
+     - ``buf_unit``
+     - killed
+     -
+   * - 23
+     - ``aud_agg_stream.sv:306``
+     - ``swap_add_sub``
+     - ``sent_fresh_nxt = sent_fresh_r + 1'b1;``
+     - ``sent_fresh_nxt = sent_fresh_r - 1'b1;``
+     - ``agg_unit``
+     - killed
+     -
+   * - 24
+     - ``aud_rcp_table.sv:26``
+     - ``off_by_one``
+     - ``5'd13: {o_base, o_slope} = {24'h5b0489, 16'h7ea2};``
+     - ``5'd14: {o_base, o_slope} = {24'h5b0489, 16'h7ea2};``
+     - ``rcp_recip_exhaustive``
+     - killed
+     -
+   * - 25
+     - ``aud_atf.sv:225``
+     - ``swap_add_sub``
+     - ``for (int r = N_RADIO - 1; r >= 0; r--) begin``
+     - ``for (int r = N_RADIO + 1; r >= 0; r--) begin``
+     - ``atf_unit``
+     - waived
+     - Equivalent. The two added iterations select bits 3 and 4 of the 3-bit tim_changes, which read as X (0 on a two-state simulator), and an if on X takes no branch, so tim_radio keeps the lowest set bit. eqy proves aud_atf equal with undefined bits read as 0.
+   * - 26
+     - ``aud_agg_sweep.sv:244``
+     - ``swap_add_sub``
+     - ``used_retries_r <= used_retries_r + 1'b1;``
+     - ``used_retries_r <= used_retries_r - 1'b1;``
+     - ``agg_unit``
+     - killed
+     -
+   * - 27
+     - ``aud_agg_stream.sv:345``
+     - ``swap_add_sub``
+     - ``bytes_r <= bytes_r + BYTES_W'(p2_cost_r);``
+     - ``bytes_r <= bytes_r - BYTES_W'(p2_cost_r);``
+     - ``agg_unit``
+     - killed
+     -
+   * - 28
+     - ``aud_bat_walk.sv:109``
+     - ``swap_add_sub``
+     - ``src_last_r <= 3'(N_SRC - 1);``
+     - ``src_last_r <= 3'(N_SRC + 1);``
+     - ``bat_unit``
+     - killed
+     -
+   * - 30
+     - ``aud_atf_walk.sv:554``
+     - ``off_by_one``
+     - ``for (int r = 0; r < N_RADIO; r++) begin``
+     - ``for (int r = 1; r < N_RADIO; r++) begin``
+     - ``atf_mutants``
+     - killed
+     -
+   * - 31
+     - ``aud_atf_twt.sv:53``
+     - ``stuck_reset``
+     - ``valid3_r <= 1'b0;``
+     - ``valid3_r <= 1'b1;``
+     - ``atf_unit``
+     - waived
+     - Equivalent at the aud_atf_sta ports. The extra valid leaves the TWT pipeline within four cycles of reset, and o_ended is used only with bop_r[BLAST].kind == SOP_SWEEP, which holds SOP_NONE from reset until the 1,024-cycle init sweep ends.
+   * - 32
+     - ``aud_buf_banks.sv:92``
+     - ``swap_equality``
+     - ``assign enq_slot_hits_walk = i_enq_slot_valid && enq_block[0] == walk_block[0]``
+     - ``assign enq_slot_hits_walk = i_enq_slot_valid && enq_block[0] != walk_block[0]``
+     - ``buf_unit``
+     - killed
+     -
+
+``make mutants`` exits with 0 only when every row is killed or waived. A
+surviving or invalid row fails it, and so does a waived row whose test no
+longer runs to a result.
+
+6. Directed tests
+=================
+
+Before these tests, the unit tests of the first draw killed 13 rows. Eleven
+survived and four ran into the runner's wall time-out, which does not count.
+Three of the survivors had been given ``rcp_recip_exhaustive``, whose top
+(``aud_rcp_recip``) does not hold their lines. The entries below were added
+for the other rows, and each of their tests has a watchdog in simulated
+time, so that a stalled unit fails rather than times out.
+
+=================  ==========================  ================================
+Entry              File                        Rows
+=================  ==========================  ================================
+``atf_mutants``    ``test_atf_mutants.py``     2, 8, 10, 13, 14, 15, 30
+``bat_mutants``    ``test_bat_mutants.py``     1, 5, 7
+``buf_mutants``    ``test_buf_mutants.py``     3
+``rcp_mutants``    ``test_rcp_mutants.py``     6, 11, 19
+=================  ==========================  ================================
+
+The tests of ``atf_mutants`` check the scheduler's round rules. A busy
+station with credit must hold its round open, and a station that rejoins
+with one unit of deficit must count as live. A candidate staged inside a TWT
+service period must stay presented until the period ends, and repeated joins
+of a queue must not cut the adjustment rate. Row 2 is killed by a check of
+the sweep index inside the station pipeline, because a sweep that starts out
+of range shifts later TWT advances by one cycle and changes nothing else at
+the ports.
+
+The tests of ``bat_mutants`` send a completion 75 cycles ahead of its
+record, which the eight lookup retries eight cycles apart must still find.
+The test of ``buf_mutants`` checks that the walk-end output stays low in
+reset and in the first cycles after it, because the tracker leaves reset in
+the same cycle.
+
+7. Waivers
+==========
+
+Two rows are waived as equivalent. Row 25 was proved with eqy on
+``aud_atf``, with its submodules as black boxes and undefined bits read as
+0. Without that setting the proof fails on ``tim_radio``, because a bit
+selected past the top of a vector is undefined in synthesis. Row 31 rests on
+the argument given in its row, since the difference lasts only a few cycles
+after reset, inside the init sweep.
