@@ -773,7 +773,11 @@ def random_scene(bench, stations_per_radio=4, requests=30):
 # ============================================================================
 
 
-@cocotb.test()
+# Simulated-time watchdog of every test, four times its longest run
+WATCHDOG_US = 100
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_directed(dut):
     """Each stop rule and each empty-batch reason on lane 0."""
     bench = Bench(dut, seed=1)
@@ -868,7 +872,7 @@ async def test_directed(dut):
     assert len(bench.cands[0][1]) == 1
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_random(dut):
     """Three lanes, random queues and limits, backpressure on every port."""
     bench = Bench(dut, seed=2, ready=0.7, beat_rate=0.8, request_gap=(0, 30))
@@ -885,7 +889,7 @@ async def test_random(dut):
     assert sum(outcomes.values()) == N_RADIO * 150
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_throughput(dut):
     """First MPDU latency and MPDU rate with all three lanes busy."""
     bench = Bench(dut, seed=3)
@@ -911,7 +915,7 @@ async def test_throughput(dut):
             assert count / span >= MIN_RATE, f"lane {r}: {count} MPDUs in {span} cycles"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_sweep(dut):
     """Expired prefixes released and overdue frames marked by the aging sweep."""
     bench = Bench(dut, seed=4, ready=0.8, sweep=True)
@@ -941,7 +945,7 @@ async def test_sweep(dut):
     assert bench.marks == 6 + 16 + 1
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_reset(dut):
     """Reset in mid-traffic, then requests held from the first cycle after it."""
     bench = Bench(dut, seed=5, ready=0.8, request_gap=(0, 10))

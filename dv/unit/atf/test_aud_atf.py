@@ -353,7 +353,11 @@ class Lane:
 # ============================================================================
 
 
-@cocotb.test()
+# Simulated-time watchdog of every test, four times its longest run
+WATCHDOG_US = 150
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_staging_rules(dut):
     """Random configuration, backlog, busy and takes against the staging rules."""
     bench = Bench(dut, num_sta=48, seed=11)
@@ -399,7 +403,7 @@ async def test_staging_rules(dut):
     bench.check()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_liveness(dut):
     """Every ring with an eligible station presents one, and stations rotate."""
     bench = Bench(dut, num_sta=32, seed=12)
@@ -435,7 +439,7 @@ async def test_liveness(dut):
     bench.check()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_join_leave_race(dut):
     """A queue that drains and refills around a walker visit stays on its ring."""
     bench = Bench(dut, num_sta=8, seed=13)
@@ -468,7 +472,7 @@ async def test_join_leave_race(dut):
     bench.check()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_mask_change(dut):
     """A commit that moves a backlogged station to another radio."""
     bench = Bench(dut, num_sta=8, seed=14)
@@ -497,7 +501,7 @@ async def test_mask_change(dut):
     bench.check()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_twt(dut):
     """Service periods, their end, and the start advance without backlog."""
     bench = Bench(dut, num_sta=16, seed=15)
@@ -539,7 +543,7 @@ async def test_twt(dut):
     bench.check()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_sleep_delete(dut):
     """Sleep drops and holds the candidate and sets the TIM bits, delete clears."""
     bench = Bench(dut, num_sta=16, seed=16)
@@ -584,7 +588,7 @@ async def test_sleep_delete(dut):
 
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_event_rate(dut):
     """Backlog and busy events every cycle while commits come every other cycle."""
     bench = Bench(dut, num_sta=64, seed=17)
@@ -648,7 +652,7 @@ async def test_event_rate(dut):
     bench.check()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_join_flood(dut):
     """Queues that drain and refill every few cycles post a join each time."""
     bench = Bench(dut, num_sta=16, seed=18)

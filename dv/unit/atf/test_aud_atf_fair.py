@@ -72,19 +72,23 @@ async def fairness(dut, stations, radios, batches, seed, stream=False, air_range
     bench.check()
 
 
-@cocotb.test()
+# Simulated-time watchdog of every test, four times its longest run
+WATCHDOG_US = 500
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_fairness(dut):
     """Weighted shares of 16 stations on one radio over 4,000 batches."""
     await fairness(dut, stations=16, radios=1, batches=4000, seed=17)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_fairness_three_radios(dut):
     """Weighted shares of 32 multi-link stations on three radios at batch pace."""
     await fairness(dut, stations=32, radios=3, batches=4500, seed=18, stream=True)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_fairness_64(dut):
     """Weighted shares of 64 stations on one ring, rates from 20 to 3,000 units per MPDU."""
     await fairness(dut, stations=64, radios=1, batches=4000, seed=19, air_range=(20, 3000),

@@ -688,7 +688,11 @@ def lost(sent, rng, rate):
 # ============================================================================
 
 
-@cocotb.test()
+# Simulated-time watchdog of every test, four times its longest run
+WATCHDOG_US = 150
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def complete_and_window(dut):
     """Plain batches on each radio, window codes, busy opens and local records."""
     bench = await make_bench(dut, 11)
@@ -722,7 +726,7 @@ async def complete_and_window(dut):
     bench.report()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def sn_wrap(dut):
     """SN wrap from 4095 to 0 under a 1,024 window with losses on both sides."""
     bench = await make_bench(dut, 12)
@@ -758,7 +762,7 @@ async def sn_wrap(dut):
     bench.report()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def retries_cut_then_loss(dut):
     """A batch cut inside the retries, then loss again, and an expired prefix."""
     bench = await make_bench(dut, 13)
@@ -797,7 +801,7 @@ async def retries_cut_then_loss(dut):
     bench.report()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def protocol_errors(dut):
     """Stale, duplicated, wrong-tag, wrong-radio and malformed completions."""
     bench = await make_bench(dut, 14)
@@ -870,7 +874,7 @@ async def protocol_errors(dut):
     bench.report()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def retry_limit_and_bar(dut):
     """Retry limit, BlockAckReq on the last batch's radio, expired retries."""
     bench = await make_bench(dut, 15)
@@ -927,7 +931,7 @@ async def retry_limit_and_bar(dut):
     bench.report()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def delete_in_flight(dut):
     """Delete a station with a batch in flight, retries and queued frames."""
     bench = await make_bench(dut, 16)
@@ -964,7 +968,7 @@ async def delete_in_flight(dut):
     bench.report()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def random_traffic(dut):
     """Three radios and the sweep on shared queues, with backpressure everywhere."""
     bench = await make_bench(dut, 17)

@@ -13,7 +13,11 @@ from unit.buf.buf_model import N_BLOCK
 # ============================================================================
 
 
-@cocotb.test()
+# Simulated-time watchdog of every test, four times its longest run
+WATCHDOG_US = 200
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_directed(dut):
     """Enqueue, partial batch, compaction with keeps and releases, flush."""
     bench = await start(dut, 11)
@@ -55,7 +59,7 @@ async def test_directed(dut):
     await bench.drain()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_random(dut):
     """Random enqueues, four contexts, walks with random decisions, marks, flushes."""
     bench = await start(dut, 23)
@@ -88,7 +92,7 @@ async def test_random(dut):
     await bench.drain()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_reset_mid_traffic(dut):
     """Reset with batches, walks and enqueues in flight, then normal service."""
     bench = await start(dut, 59)
@@ -115,7 +119,7 @@ async def test_reset_mid_traffic(dut):
     await bench.drain()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_reset_race(dut):
     """Empty-queue reset at walk end racing enqueues to the same queue."""
     bench = await start(dut, 37)
@@ -137,7 +141,7 @@ async def test_reset_race(dut):
     await bench.drain()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_rate(dut):
     """Three lanes streaming while a walk and enqueue run."""
     bench = await start(dut, 41)

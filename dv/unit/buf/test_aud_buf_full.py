@@ -8,7 +8,11 @@ from unit.buf.buf_model import N_BLOCK, N_CTX
 from unit.buf.buf_bench import start
 
 
-@cocotb.test()
+# Simulated-time watchdog of every test, four times its longest run
+WATCHDOG_US = 1200
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_full_buffer(dut):
     """Every block allocated, drained by flushes, then reused from the recycled list."""
     bench = await start(dut, 53)

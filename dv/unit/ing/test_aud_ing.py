@@ -371,7 +371,11 @@ class Bench:
 # ============================================================================
 
 
-@cocotb.test()
+# Simulated-time watchdog of every test, four times its longest run
+WATCHDOG_US = 400
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def validation(dut):
     """Every refusal reason, and valid descriptors of each class."""
     bench = Bench(dut, seed=3)
@@ -404,7 +408,7 @@ async def validation(dut):
     assert bench.stats["admitted"] == 4
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def threshold(dut):
     """The occupancy at which data starts to drop, for each AC, alpha and headroom."""
     bench = Bench(dut, seed=5)
@@ -441,7 +445,7 @@ async def threshold(dut):
                   len(cases) * 8, bench.stats["near_threshold"])
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def lossless_class(dut):
     """Management and EAPOL use the headroom, wait for a block and are never dropped."""
     bench = Bench(dut, seed=7)
@@ -485,7 +489,7 @@ async def lossless_class(dut):
     assert bench.stats["admitted"] == 23 and bench.stats["dropped"] == 13, dict(bench.stats)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def random_traffic(dut):
     """Mixed traffic with backpressure, decrements and a moving free count."""
     bench = Bench(dut, seed=11)
@@ -542,7 +546,7 @@ async def random_traffic(dut):
     assert bench.stats["dropped"] > 100 and bench.stats["admitted"] > 1000
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def delete_drain(dut):
     """Delete under traffic: refusal after the delete, drain after the last admit leaves."""
     bench = Bench(dut, seed=13)
@@ -577,7 +581,7 @@ async def delete_drain(dut):
     dut._log.info("outcomes: %s", dict(bench.stats))
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def reset_mid_traffic(dut):
     """Reset under traffic, then an access in the first cycle after the sweep."""
     bench = Bench(dut, seed=17)

@@ -66,7 +66,11 @@ class Bench:
         return random.getrandbits(self.width)
 
 
-@cocotb.test()
+# Simulated-time watchdog of every test, four times its longest run
+WATCHDOG_US = 20
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def fill_and_drain(dut):
     bench = Bench(dut)
     await bench.reset()
@@ -79,7 +83,7 @@ async def fill_and_drain(dut):
     assert int(dut.o_empty.value) == 1
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def push_pop_when_full(dut):
     bench = Bench(dut)
     await bench.reset()
@@ -92,7 +96,7 @@ async def push_pop_when_full(dut):
         assert int(dut.o_full.value) == 1
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def no_bypass_when_empty(dut):
     bench = Bench(dut)
     await bench.reset()
@@ -111,7 +115,7 @@ async def no_bypass_when_empty(dut):
     bench.check()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def random_traffic(dut):
     bench = Bench(dut)
     await bench.reset()
@@ -123,7 +127,7 @@ async def random_traffic(dut):
                               pop=random.random() < pop_rate, data=bench.word())
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def reset_under_traffic(dut):
     bench = Bench(dut)
     await bench.reset()

@@ -92,7 +92,11 @@ async def start(dut):
     return bench
 
 
-@cocotb.test()
+# Simulated-time watchdog of every test, four times its longest run
+WATCHDOG_US = 100
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def write_then_read_all(dut):
     bench = await start(dut)
     for address in range(bench.depth):
@@ -103,7 +107,7 @@ async def write_then_read_all(dut):
     assert bench.checked >= bench.depth
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def read_latency_and_hold(dut):
     bench = await start(dut)
     await bench.cycle(write=(1, bench.word()))
@@ -118,7 +122,7 @@ async def read_latency_and_hold(dut):
     assert bench.checked > 0
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def random_access(dut):
     bench = await start(dut)
     hot = [bench.address() for _ in range(8)]
@@ -140,7 +144,7 @@ async def random_access(dut):
     await bench.idle(READ_LATENCY + 2)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def read_during_write(dut):
     bench = await start(dut)
     if not bench.dual:

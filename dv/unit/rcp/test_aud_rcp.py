@@ -269,7 +269,11 @@ def random_op(rng, radio):
 # ============================================================================
 
 
-@cocotb.test()
+# Simulated-time watchdog of every test, four times its longest run
+WATCHDOG_US = 200
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def init_sweep(dut):
     """The sweep fills every entry with 6 Mb/s and holds the rate port until init_done."""
     bench = Bench(dut)
@@ -287,7 +291,7 @@ async def init_sweep(dut):
     assert all(len(answers) == N_STA for answers in bench.tab_answers)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def rate_updates(dut):
     """Updates, refused codes, and the cycle at which a write becomes visible."""
     rng = random.Random(11)
@@ -333,7 +337,7 @@ async def rate_updates(dut):
                   len(bench.recip_of), bench.errors_seen)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def operations_random(dut):
     """Random budget and airtime operations on three lanes against the contract."""
     rng = random.Random(23)
@@ -356,7 +360,7 @@ async def operations_random(dut):
     dut._log.info("results per lane: %s", counts)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def edges_and_saturation(dut):
     """Largest and smallest rates, time below the overhead, saturation of both results."""
     bench = Bench(dut)
@@ -393,7 +397,7 @@ async def edges_and_saturation(dut):
     assert got[8] == AIR_MAX and got[10] == 65535 * 256 and got[11] == 0
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def airtime_accuracy(dut):
     """Batch airtime from the rate table against the exact rational value."""
     rng = random.Random(37)
@@ -464,7 +468,7 @@ async def airtime_accuracy(dut):
     dut._log.info("no overhead: worst error %.4f units of 1/4096 us", float(worst_units))
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def reset_mid_traffic(dut):
     """Reset under traffic clears every pipeline, reruns the sweep, and the first
     cycle after reset takes an operation."""

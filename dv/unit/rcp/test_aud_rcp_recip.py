@@ -25,7 +25,11 @@ def relative_error(code, mant, exp):
     return abs(Fraction(mant * code, 1 << (exp + MANT_BITS - 1)) - 1)
 
 
-@cocotb.test()
+# Simulated-time watchdog of every test, four times its longest run
+WATCHDOG_US = 600
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def every_code(dut):
     """Every nonzero code, one per cycle, checked against exact fractions."""
     cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start(start_high=False))
