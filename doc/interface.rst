@@ -456,7 +456,7 @@ admitted descriptor always finds a slot. ``F`` can therefore lag the value read
 in ``FREE_BLOCKS`` by up to 12 admitted descriptors, and a testbench that predicts
 drops near the threshold must allow that range. ``Q`` counts every earlier
 admitted descriptor of the station-TID. A queue of ``n`` descriptors holds at
-most ``ceil(n / 4) + 3`` blocks, and the blocks of released descriptors are free
+most ``ceil(n / 4) + 3`` blocks, and an empty queue holds none, and the blocks of released descriptors are free
 within 64 cycles of the last of their completion records. Invalid descriptors
 are counted in no counter. An admitted descriptor is
 counted in the station's enqueued counter.
@@ -635,6 +635,8 @@ The ring's scheduler visits stations in ring order and serves eligible stations
 with a positive deficit, possibly several batches in a row. When a visit finds
 no eligible station with positive deficit, the ring starts a new round, and
 each station is credited ``WEIGHT x QUANTUM[a]`` once per round at its next visit.
+A station held back only by its batch in flight keeps the round open while it
+has credit, so the radio must return the completion of every batch with MPDUs.
 Each batch is charged its estimated airtime at close and corrected at
 completion (section 6.5). A station that leaves the ring loses its deficit.
 Deficits stay within ``WEIGHT x QUANTUM`` plus ``TXOP_LIMIT`` in both directions.
