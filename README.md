@@ -83,13 +83,41 @@ the cycle level, and are converted to rates at the 480 MHz target clock.
 
 ## Known issues
 
+Each line gives the issue and its reason. Tests marked as known issues in
+`dv/testlist.py` run in `make test` and are reported, but do not fail it.
+
 - The airtime share of `top_target_fairness` is within 3.41% of the weighted
   share, against the required 3%. The test sits at the limit of the parameter
-  rule (weight times quantum equal to the largest MPDU airtime), where a batch
-  window that cuts rounds adds error of its own.
+  rule (weight times quantum equal to the largest MPDU airtime), where one MPDU
+  is about 3% of a weight-1 station's share over 4,000 batches. A plain deficit
+  round robin model with the same settings gives 3.8% to 5.6% over the same
+  window.
 - The first MPDU comes later than 40 cycles (48 cycles with one candidate
   passed over, 76 with two) when a request must pass over candidates whose head
   frames have all expired (`top_plan_latency`). Each candidate passed over costs
   one open of about 25 cycles, because a lane has one open outstanding.
-- A lane can find no candidate for some cycles after a ring's round ends,
-  because a ring is visited at most once every 3 cycles.
+- A ring is visited at most once every 3 cycles. After a round ends, or when a
+  single radio takes a candidate every few cycles, lanes can find no candidate
+  for a while (2% of lane cycles in the three-radio unit test).
+- The scheduler's backlog join queue and TIM queue cannot push back on the
+  buffer's backlog events. Sleeping multi-radio stations whose backlog toggles
+  every cycle for long could overflow them, which an assertion reports.
+- Completion walks run one at a time, and each radio buffers one completion, so
+  a radio's completion input waits until its walk has ended.
+- The 1R1W arrays are tiled from 128 x 64 register files (900 macros) and the
+  window state alone takes 128 of them. A two-port SRAM or a single-port batch
+  record would cut this area.
+- Synthesis meets 480 MHz with 10 ps to spare by its layout estimate. No layout
+  has been run yet (`make pnr` does not exist), nor an equivalence check, a
+  gate-level test or a start from unknown values on the netlist.
+- The line and branch coverage gate, the formal proofs and the layout are not
+  yet part of CI.
+- The BlockAck protocol model leaves out reset and checks deadlock freedom as
+  an invariant (every busy flag has an enabled release), and the queue-state
+  model has one queue, so free-list sharing between queues is not model
+  checked (`doc/protocol_model.rst`).
+- The wrap of the 16-bit admission time stamp (67 seconds) is not reached in
+  simulation. The sticky expiry mark that guards it is tested with sleeps of
+  16 time units.
+- Two mutants are waived as equivalent (`doc/mutants.rst`). One is proved with
+  an equivalence tool, the other only argued.
