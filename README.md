@@ -38,9 +38,10 @@ BlockAck completions. Frame bytes stay in host memory.
 - Rate reciprocal by table seed and one Newton-Raphson step, 24-bit result.
 - Counters per station and AC, TIM bitmaps per radio, interrupts.
 
-The external behaviour is specified in `doc/interface.rst`, the
-microarchitecture in `doc/design.rst`, and the review record in
-`doc/design_review.rst`. Software uses `sw/aud_regs.h`.
+The external behaviour is specified in `doc/interface.rst` and the
+microarchitecture in `doc/design.rst`. `doc/design_review.rst` keeps the review
+record, `doc/protocol_model.rst` the protocol models and `doc/mutants.rst` the
+mutant table. Software uses `sw/aud_regs.h`.
 
 ## Layout
 
