@@ -455,7 +455,9 @@ admitted descriptor that has not yet been written into the buffer, so an
 admitted descriptor always finds a slot. ``F`` can therefore lag the value read
 in ``FREE_BLOCKS`` by up to 12 admitted descriptors, and a testbench that predicts
 drops near the threshold must allow that range. ``Q`` counts every earlier
-admitted descriptor of the station-TID. A queue of ``n`` descriptors holds at
+admitted descriptor of the station-TID. A returned descriptor leaves ``Q`` at
+the end of the walk that returned it, so it may still count in ``Q`` until no
+completion record of its station-TID has left the egress port for 64 cycles. A queue of ``n`` descriptors holds at
 most ``ceil(n / 4) + 3`` blocks, and an empty queue holds none, and the blocks of released descriptors are free
 within 64 cycles of the last of their completion records. Invalid descriptors
 are counted in no counter. An admitted descriptor is

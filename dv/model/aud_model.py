@@ -22,7 +22,8 @@ STA_SETTLE     = 16    # station and AC commits, cycles before a request
 RATE_SETTLE    = 64    # rate update, cycles before a request
 DELETE_SETTLE  = 4     # delete, cycles before an ingress handshake
 APB_SLACK      = 2     # APB access phase against the stamp taken by the testbench
-ADMIT_LAG      = 8     # admitted descriptors not yet counted out of F
+ADMIT_LAG      = 12    # admitted descriptors not yet counted out of F
+Q_LAG          = 64    # cycles a returned descriptor may still count in Q
 BLOCK_SLACK    = 3     # partly used blocks a queue may pin beyond its own count
 RELEASE_CYCLES = 64    # cycles a released descriptor may still hold its block
 US_SLACK       = 2     # error of the microsecond estimate
@@ -186,6 +187,8 @@ class Queue:
         self.last_radio = None
         self.count_lo = 0
         self.count_hi = 0
+        self.lag_returns = 0
+        self.last_record_cycle = -FOREVER
         self.expired_count = 0
         self.expiry_bars = 0
 
@@ -493,7 +496,11 @@ class Model:
             limit = Fraction(4 * (free - headroom)) * Fraction(2) ** alpha
             return occupancy < math.floor(limit)
 
-        must = all(admits(free_lo, queue.count_hi, h, a) for h in headrooms for a in alphas)
+        # Returns of a walk leave Q once the walk has ended
+        if cycle - queue.last_record_cycle > Q_LAG:
+            queue.lag_returns = 0
+        occupancy_hi = queue.count_hi + queue.lag_returns
+        must = all(admits(free_lo, occupancy_hi, h, a) for h in headrooms for a in alphas)
         can = any(admits(free_hi, queue.count_lo, h, a) for h in headrooms for a in alphas)
         if must:
             return "admit"
@@ -565,6 +572,10 @@ class Model:
         else:
             frame.admitted = True
             self.recent_releases.append(cycle)
+            if cycle - queue.last_record_cycle > Q_LAG:
+                queue.lag_returns = 0
+            queue.lag_returns += 1
+            queue.last_record_cycle = cycle
         if record.status == EXPIRED and frame.sn is not None:
             queue.expired_count += 1
         frame.state = RETURNED

@@ -18,7 +18,7 @@ from model.aud_model import (IRQ_INIT_DONE, AcConfig, Model, StationConfig, ac_r
 from model.records import DATA, N_BLOCK, N_RADIO, TID_TO_AC, Descriptor, rate_word
 
 from . import regs
-from .radio import Radio
+from .radio import Radio, pause_pattern, set_pause
 
 CLOCK_NS = 2
 INIT_CYCLES = 12288
@@ -31,12 +31,6 @@ class WatchdogExpired(AssertionError):
 def quiet(*names):
     for name in names:
         logging.getLogger(name).setLevel(logging.WARNING)
-
-
-def pause_pattern(rng, busy):
-    """Endless random pause flags, high with probability busy."""
-    while True:
-        yield rng.random() < busy
 
 
 class Env:
@@ -331,8 +325,8 @@ class Env:
 
     def backpressure(self, ingress=0.0, egress=0.0, mpdu=0.0, bar=0.0):
         """Random stalls on every stream, as the probability of a stall cycle."""
-        self.ing.set_pause_generator(pause_pattern(self.rng, ingress) if ingress else None)
-        self.egr.set_pause_generator(pause_pattern(self.rng, egress) if egress else None)
+        set_pause(self.ing, pause_pattern(self.rng, ingress) if ingress else None)
+        set_pause(self.egr, pause_pattern(self.rng, egress) if egress else None)
         for radio in self.radios:
             radio.backpressure(mpdu, bar)
 

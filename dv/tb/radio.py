@@ -17,8 +17,16 @@ MEASURED_MAX = (1 << 26) - 1
 
 
 def pause_pattern(rng, busy):
+    """Endless random pause flags, high with probability busy."""
     while True:
         yield rng.random() < busy
+
+
+def set_pause(stream, generator):
+    """Swap the stall pattern; without one the stream must not stay paused."""
+    stream.set_pause_generator(generator)
+    if generator is None:
+        stream.pause = False
 
 
 class Radio:
@@ -74,8 +82,8 @@ class Radio:
         self.hold = hold
 
     def backpressure(self, mpdu, bar):
-        self.mpdu.set_pause_generator(pause_pattern(self.rng, mpdu) if mpdu else None)
-        self.bar.set_pause_generator(pause_pattern(self.rng, bar) if bar else None)
+        set_pause(self.mpdu, pause_pattern(self.rng, mpdu) if mpdu else None)
+        set_pause(self.bar, pause_pattern(self.rng, bar) if bar else None)
 
     # ========================================================================
     # Reset
