@@ -58,9 +58,12 @@ mutant table. Software uses `sw/aud_regs.h`.
 ## Build and test
 
 The test command is `make test`. `make lint` runs the linters on every shipped
-build and `make elab` runs the synthesis tool's structural checks. `.ci/run`
-installs what these need and runs all three. `make model` runs the protocol
-models and `make synth` synthesizes the full-size design.
+build, `make elab` runs the synthesis tool's structural checks, and `make
+mutants` runs the mutant table against the tests that must catch each mutant.
+`.ci/run` installs what these need and runs all four. `make model` runs the
+protocol models, `make synth` synthesizes the full-size design and `make
+coverage` runs the tests under Verilator for line and branch coverage. These
+three run outside CI.
 
 ## Measured results
 
