@@ -49,12 +49,22 @@ lint:
 test:
 	$(PYTHON) dv/run_tests.py -j $(JOBS) --out $(BUILD)/sim
 
-# Line coverage from the same tests on Verilator
+# Line and branch coverage of the same tests on Verilator. A failing test
+# does not stop the merge, because its coverage up to the failure still
+# counts. Old coverage files are removed first so that a test that no
+# longer writes one is not merged from an earlier run.
+COV_DIR := $(BUILD)/coverage
+
 coverage:
-	$(PYTHON) dv/run_tests.py -j $(JOBS) --out $(BUILD)/sim-verilator --simulator verilator --coverage
-	mkdir -p $(BUILD)/coverage/annotated
-	verilator_coverage --write-info $(BUILD)/coverage/coverage.info \
-	  --annotate $(BUILD)/coverage/annotated $$(find $(BUILD)/sim-verilator -name 'results.dat')
+	mkdir -p $(COV_DIR)/annotated
+	-find $(BUILD)/sim-verilator -name results.dat -delete 2>/dev/null
+	-$(PYTHON) dv/run_tests.py -j $(JOBS) --out $(BUILD)/sim-verilator --simulator verilator \
+	  --coverage --report $(COV_DIR)/tests.json
+	verilator_coverage --write $(COV_DIR)/merged.dat $$(find $(BUILD)/sim-verilator -name results.dat)
+	verilator_coverage --write-info $(COV_DIR)/coverage.info --annotate $(COV_DIR)/annotated \
+	  $(COV_DIR)/merged.dat
+	@awk -f dv/coverage_units.awk $(COV_DIR)/merged.dat $(COV_DIR)/coverage.info \
+	  | tee $(COV_DIR)/units.txt
 
 # ============================================================================
 # Structural check and synthesis
