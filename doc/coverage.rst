@@ -38,36 +38,20 @@ The gate is 90% of lines and 90% of branches.
 2. Tests
 ========
 
-From a clean build folder the tests took 17 min 14 s of wall time with
-``JOBS=6``, of which about 6 min compiled the top-level model. A second
-``make coverage`` with the models already compiled took 9 min 0 s and gave
-the same figures. All 42 tests built and ran. Seventeen of them failed on Verilator, two of which
-(``top_target_fairness`` and ``top_plan_latency``) carry known issues on the
-default simulator as well. The failures are listed below.
+All 42 tests built and ran on Verilator. Forty passed, and the two that
+failed (``top_target_fairness`` and ``top_plan_latency``) are the known issues
+that fail on the default simulator as well. From a clean build folder the run
+took about 10 minutes of wall time with ``JOBS=6``, most of it compiling the
+models.
 
-=============================  =============================================
-Tests                          Failure on Verilator
-=============================  =============================================
-``atf_unit``,                  Checks of the testbench fail (a candidate is
-``atf_unit_random_init``,      offered for a TID that is still busy) and the
-``atf_fairness``,              assertions ``a_single_ring``,
-``atf_mutants``                ``a_live_range`` (``aud_atf_walk.sv``) and
-                               ``a_def_fix_join`` (``aud_atf_decide.sv``)
-                               fire
-Thirteen ``top_*`` tests       The same airtime scheduler assertions and
-(all but ``top_smoke``)        ``a_open_idle`` (``aud_buf_qstate.sv:522``)
-                               fire. ``top_random``, ``top_random_seed2``
-                               and ``top_target_throughput`` reached the
-                               limit of 1,000 errors and stopped early.
-=============================  =============================================
-
-The cause was not established. The airtime scheduler already fails alone,
-so the difference lies in that unit or in how its testbench samples and
-drives it on Verilator. The buffer unit tests pass on Verilator, so
-``a_open_idle`` may follow from the scheduler fault at the top level.
-Because the failing runs took paths that the default simulator does not
-take, the coverage of the airtime scheduler and of the top-level tests
-may differ from that of a passing run.
+The Verilator build is made with ``-fno-life-post``. Without it, Verilator
+5.052 drops the delayed copy of non-blocking writes inside a rolled loop, so a
+pipeline of snooped flags written as a loop over its stages (``stale_r`` and
+the ``*_fix_r`` vectors of ``aud_atf_decide.sv``) shifts like a chain of
+blocking assignments. The scheduler's tests and most top-level tests then
+fired scheduler assertions on Verilator alone. A ten-line shift register
+written the same way shows the fault. The RTL follows the language standard,
+and the default simulator and synthesis treat it correctly.
 
 3. Results
 ==========

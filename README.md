@@ -84,7 +84,7 @@ the cycle level, and are converted to rates at the 480 MHz target clock.
 | Clock at the slow corner, synthesis with a layout estimate | 480 MHz | met, +10 ps at 2,083 ps | `make synth` |
 | Cells, registers, area | | 285,475 cells, 65,115 registers, 637,548 um^2 | `make synth` |
 | RAM macros | | 104 SRAM (2,048 x 39), 900 register files (128 x 64) | `make synth` |
-| Line and branch coverage of the RTL, all tests on Verilator | 90% each | 97.4% of lines, 98.9% of branches (see the known issues) | `make coverage` |
+| Line and branch coverage of the RTL, all tests on Verilator | 90% each | 97.4% of lines, 98.9% of branches | `make coverage` |
 
 ## Known issues
 
@@ -115,12 +115,11 @@ Each line gives the issue and its reason. Tests marked as known issues in
 - Synthesis meets 480 MHz with 10 ps to spare by its layout estimate. No layout
   has been run yet (`make pnr` does not exist), nor an equivalence check, a
   gate-level test or a start from unknown values on the netlist.
-- Under Verilator, the scheduler's unit tests and every top-level test but
-  `top_smoke` fail, with assertions of `aud_atf` (and `a_open_idle` of
-  `aud_buf`) firing, while the same tests pass on the event simulator of `make
-  test`. The cause is not yet known, so the coverage figures of `aud_atf` and of
-  the top-level tests come from runs that differ from `make test`
-  (`doc/coverage.rst`).
+- Verilator 5.052 miscompiles non-blocking writes inside rolled loops unless
+  its late lifetime pass is turned off, which the testbench build does. The
+  scheduler writes some pipelines of flags as such loops, so other Verilator
+  builds of it (for example a C++ model outside this flow) need the same
+  setting, or those loops rewritten with whole-vector assignments.
 - The coverage gate, the formal proofs and the layout are not yet part of CI.
   The elaboration-time functions of the RAM wrappers and the package functions
   show as uncovered, because Verilator counts no coverage for them.
