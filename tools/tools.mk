@@ -18,7 +18,7 @@ export SIM_DRIVER := $(abspath $(TOOLS_DIR)/sim)
 # multiply driven net. The second pass checks the macro mapping of the RAM
 # wrappers, with the macros left as black boxes.
 MACRO_MODELS := dv/macros/asap7_macro_models.sv
-MACRO_NAMES  := $(shell sed -n 's/^module \([a-z0-9_]*\).*/\1/p' $(MACRO_MODELS))
+MACRO_NAMES  := $(shell sed -n 's/^module \(fake[a-z0-9_]*\).*/\1/p' $(MACRO_MODELS))
 ELAB_FLAGS   := --top aud_top --rules chip --no-latches
 ELAB_CMD      = $(GATESYN) lint $(ELAB_FLAGS) -f rtl/aud_top.f && \
 	$(GATESYN) lint $(ELAB_FLAGS) -DAUD_RAM_MACROS --ours $(MACRO_MODELS) \
