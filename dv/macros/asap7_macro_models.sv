@@ -2,16 +2,23 @@
 // asap7_macro_models.sv  Behavioural models of the PDK RAM macros
 // ============================================================================
 
-module fakeram7_64x21 (
-    input  logic        clk,
-    input  logic        ce_in,
-    input  logic        we_in,
-    input  logic [ 5:0] addr_in,
-    input  logic [20:0] wd_in,
-    output logic [20:0] rd_out
+// ============================================================================
+// Shared behaviour
+// ============================================================================
+
+module aud_macro_sram_model #(
+    parameter int DEPTH = 64,
+    parameter int WIDTH = 32
+) (
+    input  logic                     clk,
+    input  logic                     ce_in,
+    input  logic                     we_in,
+    input  logic [$clog2(DEPTH)-1:0] addr_in,
+    input  logic [        WIDTH-1:0] wd_in,
+    output logic [        WIDTH-1:0] rd_out
 );
 
-  logic [20:0] mem[64];
+  logic [WIDTH-1:0] mem[DEPTH];
 
   always_ff @(posedge clk) begin
     if (ce_in && we_in) begin
@@ -24,8 +31,8 @@ module fakeram7_64x21 (
 
 `ifdef AUD_RAM_RANDOM_INIT
   initial begin
-    for (int entry = 0; entry < 64; entry++) begin
-      for (int bit_index = 0; bit_index < 21; bit_index++) begin
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      for (int bit_index = 0; bit_index < WIDTH; bit_index++) begin
         mem[entry][bit_index] = 1'($urandom);
       end
     end
@@ -34,275 +41,22 @@ module fakeram7_64x21 (
 
 endmodule
 
-module fakeram7_64x25 (
-    input  logic        clk,
-    input  logic        ce_in,
-    input  logic        we_in,
-    input  logic [ 5:0] addr_in,
-    input  logic [24:0] wd_in,
-    output logic [24:0] rd_out
+module aud_macro_regfile_model #(
+    parameter int DEPTH = 64,
+    parameter int WIDTH = 32
+) (
+    input  logic                     rclk,
+    input  logic                     ren_in,
+    input  logic [$clog2(DEPTH)-1:0] raddr_in,
+    output logic [        WIDTH-1:0] rdata_out,
+    input  logic                     wclk,
+    input  logic                     wen_in,
+    input  logic [$clog2(DEPTH)-1:0] waddr_in,
+    input  logic [        WIDTH-1:0] wdata_in,
+    input  logic [        WIDTH-1:0] wmask_in
 );
 
-  logic [24:0] mem[64];
-
-  always_ff @(posedge clk) begin
-    if (ce_in && we_in) begin
-      mem[addr_in] <= wd_in;
-    end
-    if (ce_in && !we_in) begin
-      rd_out <= mem[addr_in];
-    end
-  end
-
-`ifdef AUD_RAM_RANDOM_INIT
-  initial begin
-    for (int entry = 0; entry < 64; entry++) begin
-      for (int bit_index = 0; bit_index < 25; bit_index++) begin
-        mem[entry][bit_index] = 1'($urandom);
-      end
-    end
-  end
-`endif
-
-endmodule
-
-module fakeram7_64x28 (
-    input  logic        clk,
-    input  logic        ce_in,
-    input  logic        we_in,
-    input  logic [ 5:0] addr_in,
-    input  logic [27:0] wd_in,
-    output logic [27:0] rd_out
-);
-
-  logic [27:0] mem[64];
-
-  always_ff @(posedge clk) begin
-    if (ce_in && we_in) begin
-      mem[addr_in] <= wd_in;
-    end
-    if (ce_in && !we_in) begin
-      rd_out <= mem[addr_in];
-    end
-  end
-
-`ifdef AUD_RAM_RANDOM_INIT
-  initial begin
-    for (int entry = 0; entry < 64; entry++) begin
-      for (int bit_index = 0; bit_index < 28; bit_index++) begin
-        mem[entry][bit_index] = 1'($urandom);
-      end
-    end
-  end
-`endif
-
-endmodule
-
-module fakeram7_64x256 (
-    input  logic         clk,
-    input  logic         ce_in,
-    input  logic         we_in,
-    input  logic [  5:0] addr_in,
-    input  logic [255:0] wd_in,
-    output logic [255:0] rd_out
-);
-
-  logic [255:0] mem[64];
-
-  always_ff @(posedge clk) begin
-    if (ce_in && we_in) begin
-      mem[addr_in] <= wd_in;
-    end
-    if (ce_in && !we_in) begin
-      rd_out <= mem[addr_in];
-    end
-  end
-
-`ifdef AUD_RAM_RANDOM_INIT
-  initial begin
-    for (int entry = 0; entry < 64; entry++) begin
-      for (int bit_index = 0; bit_index < 256; bit_index++) begin
-        mem[entry][bit_index] = 1'($urandom);
-      end
-    end
-  end
-`endif
-
-endmodule
-
-module fakeram7_128x64 (
-    input  logic        clk,
-    input  logic        ce_in,
-    input  logic        we_in,
-    input  logic [ 6:0] addr_in,
-    input  logic [63:0] wd_in,
-    output logic [63:0] rd_out
-);
-
-  logic [63:0] mem[128];
-
-  always_ff @(posedge clk) begin
-    if (ce_in && we_in) begin
-      mem[addr_in] <= wd_in;
-    end
-    if (ce_in && !we_in) begin
-      rd_out <= mem[addr_in];
-    end
-  end
-
-`ifdef AUD_RAM_RANDOM_INIT
-  initial begin
-    for (int entry = 0; entry < 128; entry++) begin
-      for (int bit_index = 0; bit_index < 64; bit_index++) begin
-        mem[entry][bit_index] = 1'($urandom);
-      end
-    end
-  end
-`endif
-
-endmodule
-
-module fakeram7_256x32 (
-    input  logic        clk,
-    input  logic        ce_in,
-    input  logic        we_in,
-    input  logic [ 7:0] addr_in,
-    input  logic [31:0] wd_in,
-    output logic [31:0] rd_out
-);
-
-  logic [31:0] mem[256];
-
-  always_ff @(posedge clk) begin
-    if (ce_in && we_in) begin
-      mem[addr_in] <= wd_in;
-    end
-    if (ce_in && !we_in) begin
-      rd_out <= mem[addr_in];
-    end
-  end
-
-`ifdef AUD_RAM_RANDOM_INIT
-  initial begin
-    for (int entry = 0; entry < 256; entry++) begin
-      for (int bit_index = 0; bit_index < 32; bit_index++) begin
-        mem[entry][bit_index] = 1'($urandom);
-      end
-    end
-  end
-`endif
-
-endmodule
-
-module fakeram7_256x34 (
-    input  logic        clk,
-    input  logic        ce_in,
-    input  logic        we_in,
-    input  logic [ 7:0] addr_in,
-    input  logic [33:0] wd_in,
-    output logic [33:0] rd_out
-);
-
-  logic [33:0] mem[256];
-
-  always_ff @(posedge clk) begin
-    if (ce_in && we_in) begin
-      mem[addr_in] <= wd_in;
-    end
-    if (ce_in && !we_in) begin
-      rd_out <= mem[addr_in];
-    end
-  end
-
-`ifdef AUD_RAM_RANDOM_INIT
-  initial begin
-    for (int entry = 0; entry < 256; entry++) begin
-      for (int bit_index = 0; bit_index < 34; bit_index++) begin
-        mem[entry][bit_index] = 1'($urandom);
-      end
-    end
-  end
-`endif
-
-endmodule
-
-module fakeram7_256x256 (
-    input  logic         clk,
-    input  logic         ce_in,
-    input  logic         we_in,
-    input  logic [  7:0] addr_in,
-    input  logic [255:0] wd_in,
-    output logic [255:0] rd_out
-);
-
-  logic [255:0] mem[256];
-
-  always_ff @(posedge clk) begin
-    if (ce_in && we_in) begin
-      mem[addr_in] <= wd_in;
-    end
-    if (ce_in && !we_in) begin
-      rd_out <= mem[addr_in];
-    end
-  end
-
-`ifdef AUD_RAM_RANDOM_INIT
-  initial begin
-    for (int entry = 0; entry < 256; entry++) begin
-      for (int bit_index = 0; bit_index < 256; bit_index++) begin
-        mem[entry][bit_index] = 1'($urandom);
-      end
-    end
-  end
-`endif
-
-endmodule
-
-module fakeram7_2048x39 (
-    input  logic        clk,
-    input  logic        ce_in,
-    input  logic        we_in,
-    input  logic [10:0] addr_in,
-    input  logic [38:0] wd_in,
-    output logic [38:0] rd_out
-);
-
-  logic [38:0] mem[2048];
-
-  always_ff @(posedge clk) begin
-    if (ce_in && we_in) begin
-      mem[addr_in] <= wd_in;
-    end
-    if (ce_in && !we_in) begin
-      rd_out <= mem[addr_in];
-    end
-  end
-
-`ifdef AUD_RAM_RANDOM_INIT
-  initial begin
-    for (int entry = 0; entry < 2048; entry++) begin
-      for (int bit_index = 0; bit_index < 39; bit_index++) begin
-        mem[entry][bit_index] = 1'($urandom);
-      end
-    end
-  end
-`endif
-
-endmodule
-
-module fakeregfile_32x46 (
-    input  logic        rclk,
-    input  logic        ren_in,
-    input  logic [ 4:0] raddr_in,
-    output logic [45:0] rdata_out,
-    input  logic        wclk,
-    input  logic        wen_in,
-    input  logic [ 4:0] waddr_in,
-    input  logic [45:0] wdata_in,
-    input  logic [45:0] wmask_in
-);
-
-  logic [45:0] mem[32];
+  logic [WIDTH-1:0] mem[DEPTH];
 
   always_ff @(posedge wclk) begin
     if (wen_in) begin
@@ -318,13 +72,257 @@ module fakeregfile_32x46 (
 
 `ifdef AUD_RAM_RANDOM_INIT
   initial begin
-    for (int entry = 0; entry < 32; entry++) begin
-      for (int bit_index = 0; bit_index < 46; bit_index++) begin
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      for (int bit_index = 0; bit_index < WIDTH; bit_index++) begin
         mem[entry][bit_index] = 1'($urandom);
       end
     end
   end
 `endif
+
+endmodule
+
+// ============================================================================
+// Single-port SRAM macros
+// ============================================================================
+
+module fakeram7_64x21 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 5:0] addr_in,
+    input  logic [20:0] wd_in,
+    output logic [20:0] rd_out
+);
+
+  aud_macro_sram_model #(
+      .DEPTH(64),
+      .WIDTH(21)
+  ) u_model (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
+
+endmodule
+
+module fakeram7_64x25 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 5:0] addr_in,
+    input  logic [24:0] wd_in,
+    output logic [24:0] rd_out
+);
+
+  aud_macro_sram_model #(
+      .DEPTH(64),
+      .WIDTH(25)
+  ) u_model (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
+
+endmodule
+
+module fakeram7_64x28 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 5:0] addr_in,
+    input  logic [27:0] wd_in,
+    output logic [27:0] rd_out
+);
+
+  aud_macro_sram_model #(
+      .DEPTH(64),
+      .WIDTH(28)
+  ) u_model (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
+
+endmodule
+
+module fakeram7_64x256 (
+    input  logic         clk,
+    input  logic         ce_in,
+    input  logic         we_in,
+    input  logic [  5:0] addr_in,
+    input  logic [255:0] wd_in,
+    output logic [255:0] rd_out
+);
+
+  aud_macro_sram_model #(
+      .DEPTH(64),
+      .WIDTH(256)
+  ) u_model (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
+
+endmodule
+
+module fakeram7_128x64 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 6:0] addr_in,
+    input  logic [63:0] wd_in,
+    output logic [63:0] rd_out
+);
+
+  aud_macro_sram_model #(
+      .DEPTH(128),
+      .WIDTH(64)
+  ) u_model (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
+
+endmodule
+
+module fakeram7_256x32 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 7:0] addr_in,
+    input  logic [31:0] wd_in,
+    output logic [31:0] rd_out
+);
+
+  aud_macro_sram_model #(
+      .DEPTH(256),
+      .WIDTH(32)
+  ) u_model (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
+
+endmodule
+
+module fakeram7_256x34 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 7:0] addr_in,
+    input  logic [33:0] wd_in,
+    output logic [33:0] rd_out
+);
+
+  aud_macro_sram_model #(
+      .DEPTH(256),
+      .WIDTH(34)
+  ) u_model (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
+
+endmodule
+
+module fakeram7_256x256 (
+    input  logic         clk,
+    input  logic         ce_in,
+    input  logic         we_in,
+    input  logic [  7:0] addr_in,
+    input  logic [255:0] wd_in,
+    output logic [255:0] rd_out
+);
+
+  aud_macro_sram_model #(
+      .DEPTH(256),
+      .WIDTH(256)
+  ) u_model (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
+
+endmodule
+
+module fakeram7_2048x39 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [10:0] addr_in,
+    input  logic [38:0] wd_in,
+    output logic [38:0] rd_out
+);
+
+  aud_macro_sram_model #(
+      .DEPTH(2048),
+      .WIDTH(39)
+  ) u_model (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
+
+endmodule
+
+// ============================================================================
+// Register-file macros, one read and one write port
+// ============================================================================
+
+module fakeregfile_32x46 (
+    input  logic        rclk,
+    input  logic        ren_in,
+    input  logic [ 4:0] raddr_in,
+    output logic [45:0] rdata_out,
+    input  logic        wclk,
+    input  logic        wen_in,
+    input  logic [ 4:0] waddr_in,
+    input  logic [45:0] wdata_in,
+    input  logic [45:0] wmask_in
+);
+
+  aud_macro_regfile_model #(
+      .DEPTH(32),
+      .WIDTH(46)
+  ) u_model (
+      .rclk     (rclk),
+      .ren_in   (ren_in),
+      .raddr_in (raddr_in),
+      .rdata_out(rdata_out),
+      .wclk     (wclk),
+      .wen_in   (wen_in),
+      .waddr_in (waddr_in),
+      .wdata_in (wdata_in),
+      .wmask_in (wmask_in)
+  );
 
 endmodule
 
@@ -340,29 +338,20 @@ module fakeregfile_64x64 (
     input  logic [63:0] wmask_in
 );
 
-  logic [63:0] mem[64];
-
-  always_ff @(posedge wclk) begin
-    if (wen_in) begin
-      mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
-    end
-  end
-
-  always_ff @(posedge rclk) begin
-    if (ren_in) begin
-      rdata_out <= mem[raddr_in];
-    end
-  end
-
-`ifdef AUD_RAM_RANDOM_INIT
-  initial begin
-    for (int entry = 0; entry < 64; entry++) begin
-      for (int bit_index = 0; bit_index < 64; bit_index++) begin
-        mem[entry][bit_index] = 1'($urandom);
-      end
-    end
-  end
-`endif
+  aud_macro_regfile_model #(
+      .DEPTH(64),
+      .WIDTH(64)
+  ) u_model (
+      .rclk     (rclk),
+      .ren_in   (ren_in),
+      .raddr_in (raddr_in),
+      .rdata_out(rdata_out),
+      .wclk     (wclk),
+      .wen_in   (wen_in),
+      .waddr_in (waddr_in),
+      .wdata_in (wdata_in),
+      .wmask_in (wmask_in)
+  );
 
 endmodule
 
@@ -378,28 +367,19 @@ module fakeregfile_128x64 (
     input  logic [63:0] wmask_in
 );
 
-  logic [63:0] mem[128];
-
-  always_ff @(posedge wclk) begin
-    if (wen_in) begin
-      mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
-    end
-  end
-
-  always_ff @(posedge rclk) begin
-    if (ren_in) begin
-      rdata_out <= mem[raddr_in];
-    end
-  end
-
-`ifdef AUD_RAM_RANDOM_INIT
-  initial begin
-    for (int entry = 0; entry < 128; entry++) begin
-      for (int bit_index = 0; bit_index < 64; bit_index++) begin
-        mem[entry][bit_index] = 1'($urandom);
-      end
-    end
-  end
-`endif
+  aud_macro_regfile_model #(
+      .DEPTH(128),
+      .WIDTH(64)
+  ) u_model (
+      .rclk     (rclk),
+      .ren_in   (ren_in),
+      .raddr_in (raddr_in),
+      .rdata_out(rdata_out),
+      .wclk     (wclk),
+      .wen_in   (wen_in),
+      .waddr_in (waddr_in),
+      .wdata_in (wdata_in),
+      .wmask_in (wmask_in)
+  );
 
 endmodule
