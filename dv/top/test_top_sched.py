@@ -205,11 +205,13 @@ async def rv01_cut_batches_heavy_last(dut):
         await env.set_rate(0, sta, CUT_CODE)
     await env.rate_source.wait()
 
-    # The heavy station joins last
-    first = Feeder(env, {(sta, tid): 200 for sta in (1, 2, 3) for tid in (0, 3)},
-                   length=CUT_LENGTH).start()
+    # The heavy station joins last. Two feeders would share the ingress, and
+    # one that wakes while the other's refill is still queued skips its turn,
+    # so a single feeder tops up all four stations.
+    feeder = Feeder(env, {(sta, tid): 200 for sta in (1, 2, 3) for tid in (0, 3)},
+                    length=CUT_LENGTH).start()
     await env.wait_cycles(3000)
-    last = Feeder(env, {(4, tid): 200 for tid in (0, 3)}, length=CUT_LENGTH).start()
+    feeder.levels.update({(4, tid): 200 for tid in (0, 3)})
     await env.wait_cycles(1000)
     radio = env.radios[0]
     radio.configure(acs=(BE,), txop=(CUT_TXOP, CUT_TXOP), gap=(0, 0), loss=0.0,
@@ -219,8 +221,7 @@ async def rv01_cut_batches_heavy_last(dut):
         await env.wait_cycles(4000)
     radio.running = False
     await radio.stop()
-    first.stop()
-    last.stop()
+    feeder.stop()
     measured = radio.batches[CUT_WARMUP:CUT_WARMUP + CUT_BATCHES]
     errors = share_errors(measured, weights)
     spread, pair = env.model.sched.credit_spread(0, BE, list(weights))
