@@ -156,8 +156,7 @@ TESTS += [
 
 TESTS += [
     top_test("top_plan_cases", "test_top_plan_cases", seed=61, timeout=900,
-             plusargs=("+plan=main",),
-             known_issue="cx_relink_race: batch of one frame where the test expects both"),
+             plusargs=("+plan=main",)),
     top_test("top_plan_cases_fairness", "test_top_plan_cases", seed=62, timeout=600,
              plusargs=("+plan=fairness",),
              known_issue="a station's airtime share off by 62% at extreme rates"),

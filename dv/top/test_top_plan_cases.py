@@ -827,6 +827,27 @@ async def enqueue_after_completion(env, radio, delay, sta, tid):
 RACE_DELAYS = range(0, 41)
 
 
+async def batch_taking_last(env, radio, count, where):
+    """Request batches until one takes the last of count queued frames.
+
+    A station whose deficit is still above zero is served without a new
+    credit, and a deficit below the airtime of two MPDUs stops the batch
+    after the first one, so the frames may need two batches. Returns the
+    last batch and the number of batches.
+    """
+    taken, batches = 0, 0
+    while True:
+        _, beats, batch = await radio.request_batch(BE, 60000)
+        assert batch is not None, f"{where}: no batch, reason {reason(beats)}"
+        taken += len(batch.frames)
+        batches += 1
+        assert taken <= count, f"{where}: {taken} frames sent of {count}"
+        if taken == count:
+            return batch, batches
+        radio.complete(batch)
+        await radio.accepted(batch)
+
+
 @plan_test()
 async def cx_relink_race(dut):
     """An enqueue close to the relink of a queue left with no unsent frame.
@@ -842,15 +863,14 @@ async def cx_relink_race(dut):
     sta, tid = 74, 0
     await env.configure_station(sta, station())
     await env.set_rates(sta, RATE)
-    offsets = Counter()
+    offsets, split = Counter(), Counter()
     for mode in ("all acknowledged", "one retry"):
         for delay in RACE_DELAYS:
             descs = [env.send(sta, tid, 200) for _ in range(2)]
             await env.ingress_idle()
             await env.cycles(80)
-            _, beats, batch = await radio.request_batch(BE, 60000)
-            assert batch is not None and len(batch.frames) == 2, \
-                f"{mode}, delay {delay}: batch {batch.sns if batch else reason(beats)}"
+            batch, count = await batch_taking_last(env, radio, 2, f"{mode}, delay {delay}")
+            split[count] += 1
             late = cocotb.start_soon(enqueue_after_completion(env, radio, delay, sta, tid))
             radio.complete(batch, lost=set() if mode == "all acknowledged" else {batch.sns[0]})
             handshake, desc = await late
@@ -864,6 +884,7 @@ async def cx_relink_race(dut):
         ("enqueue handshakes after the last completion beat (cycles)",
          f"{min(offsets)} to {max(offsets)}, {sum(offsets.values())} trials"),
         ("FREE_BLOCKS after the trials", free),
+        ("trials by batches for the two frames", dict(sorted(split.items()))),
     ])
     await env.drain(limit=20000)
     await env.check_quiescent()
