@@ -145,13 +145,14 @@ TESTS += [
              plusargs=("+target=batch",)),
     top_test("top_target_fairness", "test_top_targets", seed=53, timeout=900,
              plusargs=("+target=fairness",),
-             known_issue="a station's airtime share off by 35% of its weighted share, "
-                         "against the required 3%"),
+             known_issue="a station's airtime share off by 35%: stations out of the lists "
+                         "at their close, waiting for a completion, miss rounds"),
     top_test("top_target_airtime", "test_top_targets", seed=54, timeout=900,
              plusargs=("+target=airtime",)),
     top_test("top_target_fairness_deploy", "test_top_targets", seed=55, timeout=7200,
              plusargs=("+target=fairness_deploy",),
-             known_issue="a station's airtime share off by 39% of its weighted share"),
+             known_issue="a station's airtime share off by 39%: stations out of the lists "
+                         "at their close, waiting for a completion, miss rounds"),
 ]
 
 TESTS += [
@@ -159,7 +160,8 @@ TESTS += [
              plusargs=("+plan=main",)),
     top_test("top_plan_cases_fairness", "test_top_plan_cases", seed=62, timeout=600,
              plusargs=("+plan=fairness",),
-             known_issue="a station's airtime share off by 62% at extreme rates"),
+             known_issue="a station's airtime share off by 62%: stations out of the lists "
+                         "at their close, waiting for a completion, miss rounds"),
     top_test("top_plan_latency", "test_top_latency", seed=61, timeout=3600,
              known_issue="first MPDU later than 40 cycles after a take of the ring's "
                          "last station, and NO_STATION while a station is servable"),
@@ -175,7 +177,12 @@ TESTS += [
              known_issue="first MPDU up to 81 cycles after the request"),
     top_test("top_sched_rv01", "test_top_sched", seed=82, timeout=2400,
              plusargs=("+sched=rv01",),
-             known_issue="a station whose batches are cut is never served"),
+             known_issue="station 4 off by 73%: out of the lists at its close while its "
+                         "other TID waits for a completion, the lists swap without it"),
+    top_test("top_sched_out_at_close", "test_top_sched", seed=87, timeout=1200,
+             plusargs=("+sched=outclose",),
+             known_issue="station 4 off by 58%: out of the lists at its close while its "
+                         "other TID waits for a completion, the lists swap without it"),
     top_test("top_sched_rv02", "test_top_sched", seed=83, timeout=2400,
              plusargs=("+sched=rv02",),
              known_issue="first MPDU up to 54 cycles after the request"),

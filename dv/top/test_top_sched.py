@@ -238,6 +238,69 @@ async def rv01_cut_batches_heavy_last(dut):
 
 
 # ============================================================================
+# Cut station out of the lists at its close
+# ============================================================================
+
+OUT_BATCHES = 600
+OUT_WARMUP  = 60
+OUT_DELAY   = (300, 400)
+
+
+@sched_test("outclose")
+async def cut_station_out_at_close(dut):
+    """A cut station whose other TID is still in flight at its close.
+
+    Station 4 (weight 4) is cut at 16 MPDUs and needs about 14 batches for
+    one credit. Station 1 (weight 1) spends its credit in one batch.
+    Completions come 300 to 400 cycles after each batch, so when station 4
+    closes a batch its other TID usually waits for a completion. It is then
+    not servable and leaves the lists with credit left, the current list
+    runs empty and the lists swap without it. Both stations meet the
+    fairness rule, so station 4 must still get its weighted share.
+    """
+    env = await start_env(dut, watchdog_cycles=2000000)
+    announce(env, "outclose", [
+        f"QUANTUM {CUT_QUANTUM}, TXOP_LIMIT {CUT_TXOP}, {CUT_LENGTH}-byte frames at code"
+        f" {CUT_CODE}",
+        "station 1 weight 1 uncut, station 4 weight 4 cut at 16 MPDUs",
+        f"completions {OUT_DELAY[0]} to {OUT_DELAY[1]} cycles after the batch, shares over"
+        f" {OUT_BATCHES} batches after {OUT_WARMUP}"])
+    await env.set_num_sta(16)
+    await env.configure_ac(BE, quantum=CUT_QUANTUM, txop=CUT_TXOP)
+    weights = {}
+    for sta, values in ((1, dict(weight=1)), (4, dict(weight=4, max_mpdus=16))):
+        cfg = await env.configure_station(sta, station(**{**dict(max_bytes=1 << 20,
+                                                                 max_mpdus=1024), **values}))
+        weights[sta] = cfg.weight
+        await env.set_rate(0, sta, CUT_CODE)
+    await env.rate_source.wait()
+
+    feeder = Feeder(env, {(sta, tid): 200 for sta in weights for tid in (0, 3)},
+                    length=CUT_LENGTH).start()
+    await env.wait_cycles(2000)
+    radio = env.radios[0]
+    radio.configure(acs=(BE,), txop=(CUT_TXOP, CUT_TXOP), gap=(0, 0), loss=0.0,
+                    delay=OUT_DELAY, jitter=0.05, ssn_shift=0.0)
+    radio.start()
+    while len(radio.batches) < OUT_WARMUP + OUT_BATCHES:
+        await env.wait_cycles(2000)
+    radio.running = False
+    await radio.stop()
+    feeder.stop()
+    measured = radio.batches[OUT_WARMUP:OUT_WARMUP + OUT_BATCHES]
+    errors = share_errors(measured, weights)
+    env.report("cut station out of the lists at its close", [
+        (f"station {sta} weight {weights[sta]}",
+         f"{sum(1 for batch in measured if batch.sta == sta)} batches, share error"
+         f" {errors[sta]:+.2%}")
+        for sta in sorted(weights)])
+    worst = max(errors, key=lambda sta: abs(errors[sta]))
+    assert abs(errors[worst]) <= CUT_ERROR, \
+        f"station {worst} share off by {errors[worst]:+.2%}"
+    await finish(env)
+
+
+# ============================================================================
 # RV-02: two-radio stations made busy from the other radio
 # ============================================================================
 
