@@ -115,13 +115,28 @@ Each line gives the issue and its reason. Tests marked as known issues in
 `dv/testlist.py` run in `make test` and are reported, but do not fail it.
 
 - The scheduler was rewritten on rings of servable stations in this release,
-  and several top-level tests of it fail. Fairness: a station whose batches
-  are cut by its window, byte or MPDU limit can go unserved
-  (`top_sched_rv01`), one station's share is off by 39% with deployment frame
-  lengths (`top_target_fairness_deploy`), and one by 62% at extreme rates
-  (`top_plan_cases_fairness`, which passed on the previous scheduler). The
-  scheduler's unit tests, which check it against an independent model with
-  closes driven directly, pass. The cause at the top level is not yet found.
+  and its top-level fairness tests fail (`top_sched_rv01`,
+  `top_sched_out_at_close`, `top_target_fairness`, `top_target_fairness_deploy`,
+  `top_plan_cases_fairness`, which passed on the previous scheduler). A station
+  that closes a batch with credit left goes back to the current list only if
+  it is servable then. When its other TID still waits for a completion it
+  leaves the lists, and the lists swap without it, because the swap waits
+  only for taken stations. It comes back with one new credit. A station that
+  needs several batches per round therefore misses rounds when its
+  completions take about a round to return (up to about 2,000 cycles in
+  `top_target_fairness`), and its deficit saturates at
+  `WEIGHT x QUANTUM + TXOP_LIMIT` when rounds are short against that time
+  (`top_sched_out_at_close`, 58%). The RTL follows the specification here, so
+  the swap rule must be settled first. The scheduler's unit tests pass and do
+  not reach this case.
+- A station out of the lists keeps its deficit when it is evaluated without
+  backlog, for example at the placement after a close that sent its last
+  frames. Only a linked station loses it, at unlink, while the specification
+  (section 7.2) zeroes it at every such evaluation. With the zeroing added,
+  the completion's correction leaves a deficit just above zero, the station
+  is served without a credit, and `bad_start_sn_retry_limit` and
+  `cx_block_relinks` (`top_plan_cases`) get batches of one frame. The rule is
+  left as it is until this is settled.
 - The first MPDU comes up to 81 cycles after the request (`top_sched_scale`,
   `top_sched_rv02`, `top_sched_rv05`, `top_plan_latency`). Most late requests
   follow the take of the ring's last station by the same radio. The lists do
@@ -140,10 +155,6 @@ Each line gives the issue and its reason. Tests marked as known issues in
   visit of its queue, which releases it whatever the `LIFETIME`. A skip that
   meets another forced visit still waiting is dropped and relies on the lane
   skipping again when the station is next presented.
-- `cx_relink_race` (`top_plan_cases`) expects a batch of two frames and gets
-  one, because the station's deficit cuts the batch at the first MPDU. The
-  test or the deficit rule must be settled. It passed on the previous
-  scheduler.
 - `make soak` (started on 2026-12-20, on this RTL) found a hang that is not
   yet traced. In seeds 3 and 4 the queued frames of one station-TID (station
   34 TID 6, station 144 TID 1) are never sent, and 16,763 and 3,828
