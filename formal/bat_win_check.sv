@@ -46,6 +46,7 @@ module bat_win_check
   logic                      match_wait;
   batch_info_t               match_batch;
   logic        [   SN_W-1:0] match_next_sn;
+  logic        [N_RADIO-1:0] lane_end;
   logic                      take_grant;
   logic                      take_done;
   logic                      take_ok;
@@ -84,6 +85,7 @@ module bat_win_check
       .o_match_wait    (match_wait),
       .o_match_batch   (match_batch),
       .o_match_next_sn (match_next_sn),
+      .o_lane_end      (lane_end),
       .i_take_valid    (i_take_valid),
       .o_take_grant    (take_grant),
       .i_take_queue    (i_take_queue),

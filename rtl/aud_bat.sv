@@ -98,6 +98,7 @@ module aud_bat
   logic                                 match_wait;
   batch_info_t                          match_batch;
   logic        [   SN_W-1:0]            match_next_sn;
+  logic        [N_RADIO-1:0]            lane_end;
 
   logic                                 take_valid;
   logic                                 take_grant;
@@ -156,6 +157,7 @@ module aud_bat
       .o_match_wait    (match_wait),
       .o_match_batch   (match_batch),
       .o_match_next_sn (match_next_sn),
+      .o_lane_end      (lane_end),
       .i_take_valid    (take_valid),
       .o_take_grant    (take_grant),
       .i_take_queue    (take_queue),
@@ -196,6 +198,7 @@ module aud_bat
         .i_match_wait   (match_wait),
         .i_match_batch  (match_batch),
         .i_match_next_sn(match_next_sn),
+        .i_lane_end     (lane_end[r]),
         .o_job_valid    (job_valid[r]),
         .i_job_take     (job_take[r]),
         .o_job          (job[r]),

@@ -28,6 +28,7 @@ module aud_bat_rx
     input  logic                    i_match_wait,
     input  batch_info_t             i_match_batch,
     input  logic        [ SN_W-1:0] i_match_next_sn,
+    input  logic                    i_lane_end,
 
     // Walk job
     output logic                 o_job_valid,
@@ -40,19 +41,13 @@ module aud_bat_rx
     output logic o_proto_err
 );
 
-  // A lookup that finds the queue busy without a stored record is tried again,
-  // because the record of a short batch can trail its completion by a few
-  // cycles.
-  localparam int RETRY_GAP = 8;
-  localparam int RETRY_TRIES = 8;
-
   typedef enum logic [2:0] {
     RX_HEADER,
     RX_BITMAP,
     RX_CHECK,
     RX_MATCH,
     RX_LOOKUP,
-    RX_PAUSE,
+    RX_HOLD,
     RX_READY,
     RX_WALK
   } rx_state_e;
@@ -63,8 +58,8 @@ module aud_bat_rx
   ba_hdr_t                header_in;
   logic      [BMBEAT_W:0] count_r;
   logic                   bad_r;
-  logic      [       3:0] tries_r;
-  logic      [       3:0] gap_r;
+  logic                   final_r;
+  logic                   ended_r;
   logic      [      63:0] bitmap_r     [BEAT_MAX];
   rx_job_t                job_r;
   logic                   error_nxt;
@@ -121,8 +116,8 @@ module aud_bat_rx
           if (i_match_ok) begin
             error_nxt = start_bad;
             state_nxt = RX_READY;
-          end else if (i_match_wait && (tries_r != '0)) begin
-            state_nxt = RX_PAUSE;
+          end else if (i_match_wait && !final_r) begin
+            state_nxt = (ended_r || i_lane_end) ? RX_MATCH : RX_HOLD;
           end else begin
             error_nxt = 1'b1;
             state_nxt = RX_HEADER;
@@ -130,8 +125,8 @@ module aud_bat_rx
         end
       end
 
-      RX_PAUSE: begin
-        if (gap_r == '0) begin
+      RX_HOLD: begin
+        if (i_lane_end) begin
           state_nxt = RX_MATCH;
         end
       end
@@ -152,26 +147,28 @@ module aud_bat_rx
     endcase
   end
 
+  // A lookup that misses while the radio's lane holds an open is tried once
+  // more after that open ends, because the completion may belong to it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r     <= RX_HEADER;
       o_proto_err <= 1'b0;
-      tries_r     <= '0;
-      gap_r       <= '0;
+      final_r     <= 1'b0;
+      ended_r     <= 1'b0;
     end else begin
       state_r     <= state_nxt;
       o_proto_err <= error_nxt;
 
       if (state_r == RX_CHECK) begin
-        tries_r <= 4'(RETRY_TRIES);
+        final_r <= 1'b0;
       end else if ((state_r == RX_LOOKUP) && i_match_done) begin
-        tries_r <= tries_r - 1'b1;
+        final_r <= 1'b1;
       end
 
-      if ((state_r == RX_LOOKUP) && (state_nxt == RX_PAUSE)) begin
-        gap_r <= 4'(RETRY_GAP - 1);
-      end else if (gap_r != '0) begin
-        gap_r <= gap_r - 1'b1;
+      if (i_lane_end) begin
+        ended_r <= 1'b1;
+      end else if (i_match_grant) begin
+        ended_r <= 1'b0;
       end
     end
   end

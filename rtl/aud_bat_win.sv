@@ -41,6 +41,7 @@ module aud_bat_win
     output logic                                 o_match_wait,
     output batch_info_t                          o_match_batch,
     output logic        [   SN_W-1:0]            o_match_next_sn,
+    output logic        [N_RADIO-1:0]            o_lane_end,
 
     // Flush test-and-set
     input  logic   i_take_valid,
@@ -72,6 +73,7 @@ module aud_bat_win
   typedef struct packed {
     win_op_e    op;
     logic [1:0] source;  // context, or radio for a lookup
+    logic       unrecorded;  // lookup issued while the radio's lane held an open
     queue_t     queue;
     batch_rec_t rec;
     end_op_t    end_op;
@@ -118,6 +120,8 @@ module aud_bat_win
   local_job_t               local_job;
   logic                     s0_valid;
   stage_t                   s0;
+  logic       [N_RADIO-1:0] lane_open_r;
+  logic       [N_RADIO-1:0] lane_end;
 
   always_comb begin
     for (int c = 0; c < N_CTX; c++) begin
@@ -158,6 +162,28 @@ module aud_bat_win
     end
   end
 
+  // Lane opens not yet recorded
+  //
+  // A lane holds one open at a time and sends its batch only after the open.
+  // A lookup that misses while its radio's lane holds no open therefore
+  // cannot be waiting for a record.
+  always_comb begin
+    for (int r = 0; r < N_RADIO; r++) begin
+      lane_end[r] = (o_rec_ready[r] && i_rec_valid[r]) || (o_open_rsp_valid[r] && !o_open_ok[r]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lane_open_r <= '0;
+      o_lane_end  <= '0;
+    end else begin
+      lane_open_r <= (lane_open_r | (o_open_ready[N_RADIO-1:0] & i_open_valid[N_RADIO-1:0]))
+                   & ~lane_end;
+      o_lane_end  <= lane_end;
+    end
+  end
+
   // Operation issue
   always_comb begin
     s0_valid   = 1'b0;
@@ -177,11 +203,12 @@ module aud_bat_win
     end else begin
       for (int r = 0; r < N_RADIO; r++) begin
         if (match_grant[r]) begin
-          s0_valid   = 1'b1;
-          s0.op      = OP_MATCH;
-          s0.source  = 2'(r);
-          s0.queue   = i_match_queue[r];
-          s0.rec.tag = i_match_tag[r];
+          s0_valid      = 1'b1;
+          s0.op         = OP_MATCH;
+          s0.source     = 2'(r);
+          s0.unrecorded = lane_open_r[r];
+          s0.queue      = i_match_queue[r];
+          s0.rec.tag    = i_match_tag[r];
         end
       end
       for (int c = 0; c < N_CTX; c++) begin
@@ -406,7 +433,7 @@ module aud_bat_win
 
         OP_MATCH: begin
           op_ok = entry.inflight && (entry.radio == s2_r.source) && (entry.tag == s2_r.rec.tag);
-          match_wait = entry.busy && !entry.inflight;
+          match_wait = !op_ok && s2_r.unrecorded;
           if (op_ok) begin
             entry_nxt.inflight = 1'b0;
           end
@@ -589,6 +616,16 @@ module aud_bat_win
   end
 
   for (genvar r = 0; r < N_RADIO; r++) begin : g_match_check
+    a_lane_open_once :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_open_ready[r] && i_open_valid[r] |-> !lane_open_r[r])
+    else $error("aud_bat_win: lane %0d opened while its open is unrecorded", r);
+
+    a_lane_rec_open :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_rec_ready[r] && i_rec_valid[r] |-> lane_open_r[r])
+    else $error("aud_bat_win: record of lane %0d without an open", r);
+
     a_match_stable :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_match_valid[r] && !o_match_grant[r] |=> i_match_valid[r] && $stable(

@@ -931,6 +931,68 @@ async def retry_limit_and_bar(dut):
     bench.report()
 
 
+# Cycles a batch record is held back behind its completion
+RECORD_HOLD = 20000
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def record_held_back(dut):
+    """Completions far ahead of their records still match, and misses are decided at once."""
+    bench = await make_bench(dut, 18)
+    held = queue_of(70, 2)
+    wrong = queue_of(71, 5)
+    foreign = queue_of(72, 1)
+    bench.enqueue(held, 6)
+    bench.enqueue(wrong, 4)
+
+    # Radio 1 waits for its record, with a stray completion queued behind
+    batch = await bench.batch(1, held, fresh=6, send=False)
+    finish = bench.complete(1, batch, acked=batch["sent"][::3], defer=True)
+    bench.complete(1, {"queue": queue_of(73, 0), "tag": 7, "sent": [0]})
+
+    # Radio 0 holds a wrong tag and the right completion of its open batch
+    other = await bench.batch(0, wrong, fresh=4, send=False)
+    bench.complete(0, other, tag=(other["tag"] + 1) % 256)
+    finish_other = bench.complete(0, other, acked=other["sent"][1:], defer=True)
+
+    # Radio 2 runs a batch meanwhile
+    bench.enqueue(foreign, 3)
+    batch_2 = await bench.batch(2, foreign, fresh=3)
+    bench.complete(2, batch_2)
+    await bench.wait_clear(foreign)
+
+    await ClockCycles(dut.i_clk, RECORD_HOLD)
+    assert bench.errors == [0, 0, 0], f"protocol errors {bench.errors} while records are held"
+    for radio in (0, 1):
+        current = bench.rx_current[radio]
+        assert current is not None and current["index"] == 0, \
+            f"radio {radio} took a completion while its lookup waited"
+    assert bench.window(held).busy and bench.window(wrong).busy
+
+    # Records in: radio 1 matches, then its stray completion is refused
+    await bench.send_record(1, batch["rec"])
+    assert finish()
+    await bench.wait_clear(held)
+    await bench.send_record(0, other["rec"])
+    assert finish_other()
+    await bench.wait_clear(wrong)
+    await bench.settle()
+
+    # A queue held by another radio's lane gives no reason to wait
+    ok, rsp = await bench.open(2, foreign)
+    assert ok
+    bench.complete(0, {"queue": foreign, "tag": bench.tags[2], "sent": [rsp["next_sn"]]})
+    start = bench.cycle
+    while bench.errors[0] < bench.exp_errors[0] and bench.cycle - start < 200:
+        await ClockCycles(dut.i_clk, 1)
+    assert bench.errors[0] == bench.exp_errors[0]
+    assert bench.cycle - start < 40, f"miss decided after {bench.cycle - start} cycles"
+    await bench.send_record(2, {"queue": foreign, "radio": 2, "tag": bench.next_tag(2),
+                                "ac": 0, "first_sn": rsp["next_sn"]})
+    await bench.settle()
+    bench.report()
+
+
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def delete_in_flight(dut):
     """Delete a station with a batch in flight, retries and queued frames."""

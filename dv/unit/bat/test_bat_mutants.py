@@ -12,9 +12,8 @@ from unit.bat.test_aud_bat import make_bench
 # ends the test here rather than at the runner's wall time-out.
 WATCHDOG_US = 200
 
-# Cycles from queueing a completion to sending its record. The lookup is
-# retried eight times eight cycles apart, which covers a lag of about 100
-# cycles. Retries without the gap run out below 50.
+# Cycles from queueing a completion to sending its record, well past the
+# first lookup of the completion
 RECORD_LAG = 75
 
 
@@ -33,7 +32,7 @@ async def plain_batch(dut):
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def record_trails_completion(dut):
-    """A completion well ahead of its record is found by a later lookup retry."""
+    """A completion well ahead of its record is found once the record is stored."""
     bench = await make_bench(dut, 22)
     queue = queue_of(51, 5)
     bench.enqueue(queue, 3)
