@@ -234,8 +234,7 @@ module aud_agg
   def_upd_t [N_RADIO-1:0] close;
   logic     [N_RADIO-1:0] skip_valid;
   queue_t   [N_RADIO-1:0] skip_queue;
-  logic                   skip_any;
-  queue_t                 skip_pick;
+  logic     [N_RADIO-1:0] lane_rec;
 
   for (genvar r = 0; r < N_RADIO; r++) begin : g_lane
     aud_agg_lane #(
@@ -352,14 +351,7 @@ module aud_agg
     lead_tu_r <= TS_W'((i_now_us + US_W'(LEAD_US)) >> 10);
   end
 
-  // Skips from several lanes in one cycle pass one on, and the others repeat
-  always_comb begin
-    skip_any  = skip_valid != '0;
-    skip_pick = '0;
-    for (int r = N_RADIO - 1; r >= 0; r--) begin
-      if (skip_valid[r]) skip_pick = skip_queue[r];
-    end
-  end
+  assign lane_rec = o_rec_valid[N_RADIO-1:0] & i_rec_ready[N_RADIO-1:0];
 
   aud_agg_sweep u_sweep (
       .i_clk           (i_clk),
@@ -376,8 +368,9 @@ module aud_agg
       .i_peek          (i_peek),
       .i_post_valid    (i_post_valid),
       .i_post_queue    (i_post_queue),
-      .i_skip_valid    (skip_any),
-      .i_skip_queue    (skip_pick),
+      .i_skip_valid    (skip_valid),
+      .i_skip_queue    (skip_queue),
+      .i_lane_rec      (lane_rec),
       .o_pend_valid    (o_pend_valid),
       .o_pend_sta      (o_pend_sta),
       .o_open_valid    (o_open_valid[SWEEP]),

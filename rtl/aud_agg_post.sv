@@ -1,15 +1,17 @@
 // ============================================================================
-// aud_agg_post.sv  Posted-queue flags for the aging sweep
+// aud_agg_post.sv  Per-queue visit flags for the aging sweep
 // ============================================================================
 
 module aud_agg_post
   import aud_pkg::*;
-(
+#(
+    parameter int POSTS = 1
+) (
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic   i_post_valid,
-    input queue_t i_post_queue,
+    input logic   [POSTS-1:0] i_post_valid,
+    input queue_t [POSTS-1:0] i_post_queue,
 
     // Lowest posted queue, cleared when taken
     output logic   o_valid,
@@ -67,8 +69,10 @@ module aud_agg_post
     if (i_take) begin
       flags_nxt = flags_nxt & ~(N_QUEUE'(1) << o_queue);
     end
-    if (i_post_valid) begin
-      flags_nxt = flags_nxt | (N_QUEUE'(1) << i_post_queue);
+    for (int p = 0; p < POSTS; p++) begin
+      if (i_post_valid[p]) begin
+        flags_nxt = flags_nxt | (N_QUEUE'(1) << i_post_queue[p]);
+      end
     end
   end
 

@@ -23,13 +23,14 @@ module aud_agg_sweep
     input  logic   i_peek_valid,
     input  peek_t  i_peek,
 
-    // Scheduler posts and withheld heads
-    input  logic               i_post_valid,
-    input  queue_t             i_post_queue,
-    input  logic               i_skip_valid,
-    input  queue_t             i_skip_queue,
-    output logic               o_pend_valid,
-    output logic   [STA_W-1:0] o_pend_sta,
+    // Scheduler posts, skipped heads and withheld heads
+    input  logic                 i_post_valid,
+    input  queue_t               i_post_queue,
+    input  logic   [N_RADIO-1:0] i_skip_valid,
+    input  queue_t [N_RADIO-1:0] i_skip_queue,
+    input  logic   [N_RADIO-1:0] i_lane_rec,
+    output logic                 o_pend_valid,
+    output logic   [  STA_W-1:0] o_pend_sta,
 
     // Window open and batch record
     output logic       o_open_valid,
@@ -100,11 +101,14 @@ module aud_agg_sweep
   logic                       e1_valid_r;
   queue_t                     e1_queue_r;
   logic                       e1_forced_r;
-  logic                       force_valid_r;
-  queue_t                     force_queue_r;
+  logic         [N_RADIO-1:0] skip_held_r;
+  queue_t       [N_RADIO-1:0] skip_queue_r;
+  logic         [N_RADIO-1:0] force_post;
+  logic                       force_valid;
+  queue_t                     force_queue;
+  logic                       force_take;
   logic                       peek_forced_r;
   logic                       head_forced;
-  logic                       skip_in_range;
   logic                       e1_backlog_r;
   logic                       e1_lossless_r;
   logic                       e1_both_r;
@@ -172,29 +176,53 @@ module aud_agg_sweep
       .i_take      (post_take)
   );
 
-  // One peek per cycle, posted queues first. Every peek in flight has room
-  // in both FIFOs, because a response pulse cannot wait.
-  assign peek_load = i_init_done && (!o_peek_valid || i_peek_ready)
-                   && (inflight_r != PCW'(PEEK_DEPTH));
-  assign post_take = peek_load && post_valid && !force_valid_r;
-
   // A head marked by an earlier pass stays expired after LIFETIME is cleared,
   // but its age no longer opens the queue. A lane that skips such a head
-  // forces a visit, which releases it.
-  assign skip_in_range = i_skip_valid && i_skip_queue[QUEUE_W-1:TID_W] <= last_sta_r;
-
+  // forces a visit, which releases it. The skip is held until the lane's
+  // record is taken, so the visit does not find the queue still busy with the
+  // lane's own open.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      force_valid_r <= 1'b0;
-    end else if (peek_load && force_valid_r) begin
-      force_valid_r <= 1'b0;
-    end else if (skip_in_range) begin
-      force_valid_r <= 1'b1;
-    end
-    if (!force_valid_r && skip_in_range) begin
-      force_queue_r <= i_skip_queue;
+      skip_held_r <= '0;
+    end else begin
+      skip_held_r <= (skip_held_r & ~i_lane_rec) | i_skip_valid;
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    for (int r = 0; r < N_RADIO; r++) begin
+      if (i_skip_valid[r]) begin
+        skip_queue_r[r] <= i_skip_queue[r];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < N_RADIO; r++) begin
+      force_post[r] = skip_held_r[r] && i_lane_rec[r]
+                    && (skip_queue_r[r][QUEUE_W-1:TID_W] <= last_sta_r);
+    end
+  end
+
+  // Forced visits, one flag per queue
+  aud_agg_post #(
+      .POSTS(N_RADIO)
+  ) u_force (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_post_valid(force_post),
+      .i_post_queue(skip_queue_r),
+      .o_valid     (force_valid),
+      .o_queue     (force_queue),
+      .i_take      (force_take)
+  );
+
+  // One peek per cycle, forced visits first, then posted queues. Every peek
+  // in flight has room in both FIFOs, because a response pulse cannot wait.
+  assign peek_load = i_init_done && (!o_peek_valid || i_peek_ready)
+                   && (inflight_r != PCW'(PEEK_DEPTH));
+  assign force_take = peek_load && force_valid;
+  assign post_take = peek_load && post_valid && !force_valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -208,7 +236,7 @@ module aud_agg_sweep
         o_peek_valid <= 1'b0;
       end
       inflight_r <= inflight_r + PCW'(peek_load) - PCW'(pop);
-      if (peek_load && !post_valid && !force_valid_r) begin
+      if (peek_load && !post_valid && !force_valid) begin
         if (next_r[TID_W-1:0] == '1 && next_r[QUEUE_W-1:TID_W] >= last_sta_r) begin
           next_r <= '0;
         end else begin
@@ -221,8 +249,8 @@ module aud_agg_sweep
   always_ff @(posedge i_clk) begin
     last_sta_r <= STA_W'(i_num_sta - 1'b1);
     if (peek_load) begin
-      o_peek_queue  <= force_valid_r ? force_queue_r : post_valid ? post_queue : next_r;
-      peek_forced_r <= force_valid_r;
+      o_peek_queue  <= force_valid ? force_queue : post_valid ? post_queue : next_r;
+      peek_forced_r <= force_valid;
     end
   end
 
@@ -589,6 +617,11 @@ module aud_agg_sweep
   a_prefix_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) expired_r <= EXP_W'(SWEEP_MAX))
   else $error("aud_agg_sweep: expired prefix over its bound");
+
+  // A lane sends the record of a skipped head before it opens again
+  a_skip_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_skip_valid & skip_held_r) == '0)
+  else $error("aud_agg_sweep: skip of a lane whose previous skip is still held");
 
   a_rsp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_open_rsp_valid |-> state_r == W_RSP)

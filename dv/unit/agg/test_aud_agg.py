@@ -1223,6 +1223,35 @@ async def test_sweep_skip(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_sweep_skip_pair(dut):
+    """Two lanes skip marked heads of different queues close together, and both are released."""
+    bench = Bench(dut, seed=9, ready=0.8, sweep=True, num_sta=8)
+    # A slow peek port keeps the first forced visit waiting when the second skip comes
+    bench.peek_every = 8
+    bench.station(0, 3)
+    bench.station(1, 5)
+    bench.ac_cfg[1]["lifetime"] = 0
+    await bench.start()
+    first = fill(bench, 3 << 3, 5, age=200, expired=2)
+    second = fill(bench, 5 << 3 | 3, 4, age=200, expired=1)
+    bench.candidate(0, 1, 3, 0)
+    bench.candidate(1, 1, 5, 3)
+    bench.request(0, 1, TXOP_MAX)
+    bench.request(1, 1, TXOP_MAX)
+    for _ in range(20000):
+        await bench.cycles(1)
+        if bench.errors or bench.forced_opens >= 2:
+            break
+    await bench.drain()
+    assert not bench.errors, f"{len(bench.errors)} errors, first: {bench.errors[0]}"
+    assert bench.outcomes["skip"] == 2, f"{bench.outcomes['skip']} skips"
+    assert bench.forced_opens == 2, f"{bench.forced_opens} sweep opens forced by a skip"
+    for queue in (first, second):
+        assert not any(frame.expired for frame in queue.fresh), "marked head left in the queue"
+    assert (len(first.fresh), len(second.fresh)) == (3, 3)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_sweep_pass(dut):
     """Peek pass length, posted queues first, no post lost."""
     num_sta = 32
