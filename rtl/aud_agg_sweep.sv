@@ -103,7 +103,8 @@ module aud_agg_sweep
   logic                       e1_forced_r;
   logic         [N_RADIO-1:0] skip_held_r;
   queue_t       [N_RADIO-1:0] skip_queue_r;
-  logic         [N_RADIO-1:0] force_post;
+  logic         [  N_RADIO:0] force_post;
+  queue_t       [  N_RADIO:0] force_post_queue;
   logic                       force_valid;
   queue_t                     force_queue;
   logic                       force_take;
@@ -120,6 +121,7 @@ module aud_agg_sweep
   logic                       e2_valid_r;
   queue_t                     e2_queue_r;
   logic                       e2_open_r;
+  logic                       e2_forced_r;
   logic                       e2_pend_r;
   logic                       e2_stall;
   logic                       e2_fire;
@@ -134,6 +136,8 @@ module aud_agg_sweep
   // Visit
   visit_state_e               state_r;
   queue_t                     queue_r;
+  logic                       forced_r;
+  logic                       refused;
   logic         [ LIFE_W-1:0] lifetime_r;
   logic         [   SN_W-1:0] next_sn_r;
   logic                       have_info_r;
@@ -197,21 +201,28 @@ module aud_agg_sweep
     end
   end
 
+  // A forced visit whose open is refused is posted again. The queue is then
+  // held by another lane or by a station flush, both of which end.
+  assign refused = (state_r == W_RSP) && i_open_rsp_valid && !i_open_ok && forced_r;
+
   always_comb begin
     for (int r = 0; r < N_RADIO; r++) begin
       force_post[r] = skip_held_r[r] && i_lane_rec[r]
                     && (skip_queue_r[r][QUEUE_W-1:TID_W] <= last_sta_r);
+      force_post_queue[r] = skip_queue_r[r];
     end
+    force_post[N_RADIO]       = refused;
+    force_post_queue[N_RADIO] = queue_r;
   end
 
   // Forced visits, one flag per queue
   aud_agg_post #(
-      .POSTS(N_RADIO)
+      .POSTS(N_RADIO + 1)
   ) u_force (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_post_valid(force_post),
-      .i_post_queue(skip_queue_r),
+      .i_post_queue(force_post_queue),
       .o_valid     (force_valid),
       .o_queue     (force_queue),
       .i_take      (force_take)
@@ -343,9 +354,10 @@ module aud_agg_sweep
 
   always_ff @(posedge i_clk) begin
     if (e1_move) begin
-      e2_queue_r <= e1_queue_r;
-      e2_open_r  <= expired_head || overdue_behind || (e1_forced_r && e1_backlog_r);
-      e2_pend_r  <= withheld && !expired_head;
+      e2_queue_r  <= e1_queue_r;
+      e2_open_r   <= expired_head || overdue_behind || (e1_forced_r && e1_backlog_r);
+      e2_forced_r <= e1_forced_r;
+      e2_pend_r   <= withheld && !expired_head;
     end
   end
 
@@ -436,6 +448,7 @@ module aud_agg_sweep
   always_ff @(posedge i_clk) begin
     if (state_r == W_IDLE && e2_valid_r && e2_open_r) begin
       queue_r    <= e2_queue_r;
+      forced_r   <= e2_forced_r;
       lifetime_r <= i_ac_cfg[tid_to_ac(e2_queue_r[TID_W-1:0])].lifetime;
     end
     if (state_r == W_RSP && i_open_rsp_valid) begin

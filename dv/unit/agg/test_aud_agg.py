@@ -1252,6 +1252,32 @@ async def test_sweep_skip_pair(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_sweep_skip_refused(dut):
+    """A forced visit whose open is refused is made again."""
+    bench = Bench(dut, seed=11, ready=0.8, sweep=False, num_sta=8)
+    bench.station(0, 3)
+    bench.ac_cfg[1]["lifetime"] = 0
+    await bench.start()
+    queue = fill(bench, 3 << 3 | 3, 5, age=200, expired=1)
+    bench.candidate(0, 1, 3, 3)
+    bench.request(0, 1, TXOP_MAX)
+    for _ in range(20000):
+        await bench.cycles(1)
+        if bench.errors or bench.forced_opens:
+            break
+    bench.sweep_open = True
+    for _ in range(20000):
+        await bench.cycles(1)
+        if bench.errors or bench.forced_opens >= 2:
+            break
+    await bench.drain()
+    assert not bench.errors, f"{len(bench.errors)} errors, first: {bench.errors[0]}"
+    assert bench.forced_opens >= 2, f"{bench.forced_opens} sweep opens forced by a skip"
+    assert not any(frame.expired for frame in queue.fresh), "marked head left in the queue"
+    assert len(queue.fresh) == 4
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_sweep_pass(dut):
     """Peek pass length, posted queues first, no post lost."""
     num_sta = 32
