@@ -140,6 +140,18 @@ completed locally at once: the expired slots of a sweep record are released
 by a walk and busy is cleared. Records from lanes carry no expired slots. Otherwise the record waits for the radio's completion, which must carry
 the record's tag on the record's radio.
 
+A lane records its batch after the commit in ``aud_buf``, and its completion can
+be looked up before that. The window pipeline keeps one flag per lane, set when
+the lane's open is granted and cleared when its record is granted or its open
+fails, and pulses ``lane_end`` when it clears. A lookup carries the flag of its
+radio as it was at issue. A miss with the flag set holds the completion in
+``aud_bat_rx`` until a ``lane_end`` of that radio has come after the issue, and
+the completion is then looked up once more. That second miss, and any miss with
+the flag clear, is drained as a protocol error. A lane holds one open at a time
+and sends its batch header only after the open, so a completion whose record
+is not yet stored always belongs to the open that the flag marks. The bitmap
+buffer stays allocated and ``ba_tready`` stays low during the hold.
+
 2.7 Candidates, close and deficits
 ----------------------------------
 
@@ -183,14 +195,22 @@ lossless head or send-pointer frame is older than ``LIFETIME``, because a peek
 does not show overdue data behind a lossless head. A queue whose head a lane
 skipped is peeked ahead of the posted queues and opened when it holds a
 backlog, whatever the ``LIFETIME``, to release a head that was marked before
-``LIFETIME`` was cleared or raised. The read stops at the first
-new data frame that has not expired, because new frames are in admission
-order. A waiting peek takes the next grant of the queue-state pipeline after
-one cycle, so a pass over ``NUM_STA`` stations takes at most 16 x ``NUM_STA``
-cycles, and 8 x ``NUM_STA`` when the pipeline is otherwise idle, plus one cycle
-per posted queue and about 13 + F cycles per queue opened, where F is the
-number of frames read. A lane judges expiry and the TWT lead rule against the
-time it latched when it accepted the request.
+``LIFETIME`` was cleared or raised. The sweep holds each lane's skip until that
+lane's record of the skipped candidate is granted, so that the forced visit
+does not find the queue still busy with the lane's own open, and then sets the
+queue's forced flag. The forced flags are a second set of 8,192 flops with
+their own find-first, written by all three lanes in one cycle, so no skip is
+lost while another forced visit waits. A forced visit whose open is refused
+sets its flag again. The queue is then busy, which always ends (section 6), or
+its station is being deleted, which empties the queue.
+
+The read stops at the first new data frame that has not expired, because new
+frames are in admission order. A waiting peek takes the next grant of the
+queue-state pipeline after one cycle, so a pass over ``NUM_STA`` stations takes
+at most 16 x ``NUM_STA`` cycles, and 8 x ``NUM_STA`` when the pipeline is
+otherwise idle, plus one cycle per posted queue and about 13 + F cycles per
+queue opened, where F is the number of frames read. A lane judges expiry and
+the TWT lead rule against the time it latched when it accepted the request.
 
 2.9 Head frames
 ---------------
@@ -438,6 +458,8 @@ its own lane.
 
 The busy flag of a queue is always released. A batch with MPDUs releases it at
 its completion, which the radio must return. A batch without MPDUs is completed
-at once. A completion with a matching tag and a bad start SN is processed as a
-completion without bitmap. A delete waits for busy like any other client, so it
-never runs beside a walk.
+at once. A completion held for its record waits only for the close of the
+batch that its radio's lane is building, which needs nothing from the radio
+beyond taking the batch's MPDU beats. A completion with a matching tag and a
+bad start SN is processed as a completion without bitmap. A delete waits for
+busy like any other client, so it never runs beside a walk.

@@ -579,8 +579,16 @@ issued on the radio since the batch it names.
 A matching completion whose ``ssn`` lies after the queue's ``next_sn`` (the
 sequence number after the last new frame sent, ``(ssn - next_sn) mod 4096`` in 1
 to 2,047) also sets ``PROTO_ERRr``, and is then processed as a completion with no
-bitmap beats. A completion may arrive as soon as the last MPDU beat of its batch
-has been transferred.
+bitmap beats.
+
+A completion may arrive as soon as the last MPDU beat of its batch has been
+transferred, which can be before the block has recorded the batch. A completion
+that finds no matching batch while the block is building a batch for that radio
+is held until that batch is recorded, and is then matched once more. While a
+completion is held, ``o_ba_tready`` of its radio stays low. The hold has no fixed
+bound, so the radio must keep taking MPDU beats while its completion input is
+held. A completion that still finds no match, or that finds none while no batch
+is being built for its radio, sets ``PROTO_ERRr`` without waiting.
 
 6.2 Frame results
 -----------------

@@ -245,6 +245,13 @@ Two enqueues to an empty queue 2 cycles apart   ``top_plan_cases``
                                                 (``cx_enqueue_two_behind``)
 Enqueue close to the relink of a drained queue  ``top_plan_cases``
                                                 (``cx_relink_race``)
+Completion 20,000 cycles ahead of its record    ``bat_unit`` (``record_held_back``),
+                                                ``bat_mutants``
+                                                (``record_trails_completion``)
+Two lanes skipping marked heads close together  ``agg_unit``
+                                                (``test_sweep_skip_pair``)
+Forced sweep visit whose open is refused        ``agg_unit``
+                                                (``test_sweep_skip_refused``)
 ==============================================  ======================================  =======================
 
 5. Error cases
