@@ -4,14 +4,12 @@
 
 module aud_agg_post
   import aud_pkg::*;
-#(
-    parameter int POSTS = 1
-) (
+(
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic   [POSTS-1:0] i_post_valid,
-    input queue_t [POSTS-1:0] i_post_queue,
+    input logic   i_post_valid,
+    input queue_t i_post_queue,
 
     // Lowest posted queue, cleared when taken
     output logic   o_valid,
@@ -69,10 +67,8 @@ module aud_agg_post
     if (i_take) begin
       flags_nxt = flags_nxt & ~(N_QUEUE'(1) << o_queue);
     end
-    for (int p = 0; p < POSTS; p++) begin
-      if (i_post_valid[p]) begin
-        flags_nxt = flags_nxt | (N_QUEUE'(1) << i_post_queue[p]);
-      end
+    if (i_post_valid) begin
+      flags_nxt = flags_nxt | (N_QUEUE'(1) << i_post_queue);
     end
   end
 

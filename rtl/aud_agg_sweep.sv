@@ -67,6 +67,8 @@ module aud_agg_sweep
 );
 
   localparam int PCW = $clog2(PEEK_DEPTH + 1);
+  localparam int REFUSE_GAP = 64;  // cycles without forced peeks after a refusal
+  localparam int GAP_W = $clog2(REFUSE_GAP);
   localparam int PEEK_W = $bits(peek_t);
 
   typedef enum logic [2:0] {
@@ -102,10 +104,14 @@ module aud_agg_sweep
   queue_t                     e1_queue_r;
   logic                       e1_forced_r;
   logic         [N_RADIO-1:0] skip_held_r;
+  logic         [N_RADIO-1:0] skip_ready_r;
   queue_t       [N_RADIO-1:0] skip_queue_r;
-  logic         [  N_RADIO:0] force_post;
-  queue_t       [  N_RADIO:0] force_post_queue;
+  logic         [N_RADIO-1:0] skip_pick;
+  logic                       force_post;
+  queue_t                     force_post_queue;
   logic                       force_valid;
+  logic                       force_ready;
+  logic         [  GAP_W-1:0] force_gap_r;
   queue_t                     force_queue;
   logic                       force_take;
   logic                       peek_forced_r;
@@ -180,16 +186,48 @@ module aud_agg_sweep
       .i_take      (post_take)
   );
 
-  // A head marked by an earlier pass stays expired after LIFETIME is cleared,
-  // but its age no longer opens the queue. A lane that skips such a head
-  // forces a visit, which releases it. The skip is held until the lane's
-  // record is taken, so the visit does not find the queue still busy with the
-  // lane's own open.
+  // A lane that skips a head marked by an earlier pass forces a visit, which
+  // releases the head whatever LIFETIME is now. The skip waits for the lane's
+  // record, so the visit does not find the queue still busy with the lane's
+  // own open.
+  //
+  // A refused forced visit is posted again and forced peeks pause for
+  // REFUSE_GAP cycles. The queue is busy, which always ends, or its station is
+  // being deleted, which empties it.
+  assign refused = (state_r == W_RSP) && i_open_rsp_valid && !i_open_ok && forced_r;
+
+  // Post port, refusal first. A ready skip can wait, because its lane skips
+  // again only after a new open and read.
+  always_comb begin
+    skip_pick = '0;
+    for (int r = N_RADIO - 1; r >= 0; r--) begin
+      if (skip_ready_r[r]) begin
+        skip_pick = N_RADIO'(1) << r;
+      end
+    end
+    if (refused) begin
+      skip_pick = '0;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      skip_held_r <= '0;
+      skip_held_r  <= '0;
+      skip_ready_r <= '0;
     end else begin
-      skip_held_r <= (skip_held_r & ~i_lane_rec) | i_skip_valid;
+      for (int r = 0; r < N_RADIO; r++) begin
+        if (i_skip_valid[r]) begin
+          skip_held_r[r] <= 1'b1;
+        end else if (i_lane_rec[r]) begin
+          skip_held_r[r] <= 1'b0;
+        end
+
+        if (skip_held_r[r] && i_lane_rec[r]) begin
+          skip_ready_r[r] <= (skip_queue_r[r][QUEUE_W-1:TID_W] <= last_sta_r);
+        end else if (skip_pick[r]) begin
+          skip_ready_r[r] <= 1'b0;
+        end
+      end
     end
   end
 
@@ -201,24 +239,18 @@ module aud_agg_sweep
     end
   end
 
-  // A forced visit whose open is refused is posted again. The queue is then
-  // held by another lane or by a station flush, both of which end.
-  assign refused = (state_r == W_RSP) && i_open_rsp_valid && !i_open_ok && forced_r;
-
   always_comb begin
+    force_post       = refused || (skip_pick != '0);
+    force_post_queue = queue_r;
     for (int r = 0; r < N_RADIO; r++) begin
-      force_post[r] = skip_held_r[r] && i_lane_rec[r]
-                    && (skip_queue_r[r][QUEUE_W-1:TID_W] <= last_sta_r);
-      force_post_queue[r] = skip_queue_r[r];
+      if (skip_pick[r]) begin
+        force_post_queue = skip_queue_r[r];
+      end
     end
-    force_post[N_RADIO]       = refused;
-    force_post_queue[N_RADIO] = queue_r;
   end
 
   // Forced visits, one flag per queue
-  aud_agg_post #(
-      .POSTS(N_RADIO + 1)
-  ) u_force (
+  aud_agg_post u_force (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_post_valid(force_post),
@@ -228,12 +260,24 @@ module aud_agg_sweep
       .i_take      (force_take)
   );
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      force_gap_r <= '0;
+    end else if (refused) begin
+      force_gap_r <= GAP_W'(REFUSE_GAP - 1);
+    end else if (force_gap_r != '0) begin
+      force_gap_r <= force_gap_r - 1'b1;
+    end
+  end
+
+  assign force_ready = force_valid && (force_gap_r == '0);
+
   // One peek per cycle, forced visits first, then posted queues. Every peek
   // in flight has room in both FIFOs, because a response pulse cannot wait.
   assign peek_load = i_init_done && (!o_peek_valid || i_peek_ready)
                    && (inflight_r != PCW'(PEEK_DEPTH));
-  assign force_take = peek_load && force_valid;
-  assign post_take = peek_load && post_valid && !force_valid;
+  assign force_take = peek_load && force_ready;
+  assign post_take = peek_load && post_valid && !force_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -247,7 +291,7 @@ module aud_agg_sweep
         o_peek_valid <= 1'b0;
       end
       inflight_r <= inflight_r + PCW'(peek_load) - PCW'(pop);
-      if (peek_load && !post_valid && !force_valid) begin
+      if (peek_load && !post_valid && !force_ready) begin
         if (next_r[TID_W-1:0] == '1 && next_r[QUEUE_W-1:TID_W] >= last_sta_r) begin
           next_r <= '0;
         end else begin
@@ -260,8 +304,8 @@ module aud_agg_sweep
   always_ff @(posedge i_clk) begin
     last_sta_r <= STA_W'(i_num_sta - 1'b1);
     if (peek_load) begin
-      o_peek_queue  <= force_valid ? force_queue : post_valid ? post_queue : next_r;
-      peek_forced_r <= force_valid;
+      o_peek_queue  <= force_ready ? force_queue : post_valid ? post_queue : next_r;
+      peek_forced_r <= force_ready;
     end
   end
 
@@ -633,7 +677,8 @@ module aud_agg_sweep
 
   // A lane sends the record of a skipped head before it opens again
   a_skip_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_skip_valid & skip_held_r) == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_skip_valid & (skip_held_r | skip_ready_r)) == '0)
   else $error("aud_agg_sweep: skip of a lane whose previous skip is still held");
 
   a_rsp_expected :
