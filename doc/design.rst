@@ -199,10 +199,12 @@ backlog, whatever the ``LIFETIME``, to release a head that was marked before
 lane's record of the skipped candidate is granted, so that the forced visit
 does not find the queue still busy with the lane's own open, and then sets the
 queue's forced flag. The forced flags are a second set of 8,192 flops with
-their own find-first, written by all three lanes in one cycle, so no skip is
-lost while another forced visit waits. A forced visit whose open is refused
-sets its flag again. The queue is then busy, which always ends (section 6), or
-its station is being deleted, which empties the queue.
+their own find-first, so no skip is lost while another forced visit waits.
+Held skips and refused forced visits share the write port of the flags, and a
+lane waits there a few cycles at most, well before it can skip again. A forced
+visit whose open is refused sets its flag again, and forced peeks then pause
+for 64 cycles. The queue is then busy, which always ends (section 6), or its
+station is being deleted, which empties the queue.
 
 The read stops at the first new data frame that has not expired, because new
 frames are in admission order. A waiting peek takes the next grant of the
