@@ -93,7 +93,7 @@ Id     Line                        Operator      Change
 =====  ==========================  ============  ============================
 
 The rows that left were all data mutants, and a draw of a single row takes
-a control operator, so the table now holds 17 control and 13 data rows.
+a control operator, so the table then held 17 control and 13 data rows.
 
 Row 12 follows its line, which moved from 406 to 415 when ``aud_csr.sv``
 changed. Its text is unchanged.
@@ -122,6 +122,12 @@ count of 0 or above 1,024 that the register never passes on, because
 ``NUM_STA`` refuses such writes. The clamp was removed, and the draw with
 seed 5 refilled the row.
 
+Row 1 (``aud_bat_rx.sv:134``, ``swap_equality``) left because its line is
+gone. It changed the gap counter of the timed lookup retry, which was replaced
+by a lookup that waits for the lane of its radio. No row replaced it, and the
+table now holds 16 control and 13 data rows. Rows 4, 5, 7, 16, 26 and 28
+follow their lines, whose text is unchanged.
+
 5. Outcomes
 ===========
 
@@ -143,14 +149,6 @@ takes a few minutes of wall time on 8 jobs.
      - Test
      - Outcome
      - Waiver
-   * - 1
-     - ``aud_bat_rx.sv:134``
-     - ``swap_equality``
-     - ``if (gap_r == '0) begin``
-     - ``if (gap_r != '0) begin``
-     - ``bat_mutants``
-     - killed
-     -
    * - 3
      - ``aud_buf_walk.sv:304``
      - ``stuck_reset``
@@ -160,7 +158,7 @@ takes a few minutes of wall time on 8 jobs.
      - killed
      -
    * - 4
-     - ``aud_bat_walk.sv:101``
+     - ``aud_bat_walk.sv:117``
      - ``drop_term``
      - ``assign job_start   = (state_r == W_IDLE) && (src_request != '0);``
      - ``assign job_start   = (state_r == W_IDLE);``
@@ -168,7 +166,7 @@ takes a few minutes of wall time on 8 jobs.
      - killed
      -
    * - 5
-     - ``aud_bat_win.sv:173``
+     - ``aud_bat_win.sv:199``
      - ``invert_condition``
      - ``end else if (o_take_grant) begin``
      - ``end else if (!(o_take_grant)) begin``
@@ -184,7 +182,7 @@ takes a few minutes of wall time on 8 jobs.
      - killed
      -
    * - 7
-     - ``aud_bat_win.sv:88``
+     - ``aud_bat_win.sv:90``
      - ``invert_condition``
      - ``if (!i_rst_n) begin``
      - ``if (!(!i_rst_n)) begin``
@@ -208,7 +206,7 @@ takes a few minutes of wall time on 8 jobs.
      - killed
      -
    * - 16
-     - ``aud_bat_rx.sv:195``
+     - ``aud_bat_rx.sv:192``
      - ``swap_equality``
      - ``if (i_tlast && ((count_r + 1'b1) != {1'b0, header_r.beats})) begin``
      - ``if (i_tlast && ((count_r + 1'b1) == {1'b0, header_r.beats})) begin``
@@ -272,7 +270,7 @@ takes a few minutes of wall time on 8 jobs.
      - waived
      - Equivalent, see section 7
    * - 26
-     - ``aud_agg_sweep.sv:244``
+     - ``aud_agg_sweep.sv:573``
      - ``swap_add_sub``
      - ``used_retries_r <= used_retries_r + 1'b1;``
      - ``used_retries_r <= used_retries_r - 1'b1;``
@@ -288,7 +286,7 @@ takes a few minutes of wall time on 8 jobs.
      - killed
      -
    * - 28
-     - ``aud_bat_walk.sv:109``
+     - ``aud_bat_walk.sv:125``
      - ``swap_add_sub``
      - ``src_last_r <= 3'(N_SRC - 1);``
      - ``src_last_r <= 3'(N_SRC + 1);``
@@ -397,7 +395,7 @@ time, so that a stalled unit fails rather than times out.
 =================  ==========================  ================================
 Entry              File                        Rows
 =================  ==========================  ================================
-``bat_mutants``    ``test_bat_mutants.py``     1, 5, 7
+``bat_mutants``    ``test_bat_mutants.py``     1 (left), 5, 7
 ``buf_mutants``    ``test_buf_mutants.py``     3
 ``rcp_mutants``    ``test_rcp_mutants.py``     6, 11, 19
 =================  ==========================  ================================
@@ -411,7 +409,7 @@ unit test had the sweep release expired retries any more. ``test_sweep`` of
 checks the sweep's commit counts, which kills it.
 
 The tests of ``bat_mutants`` send a completion 75 cycles ahead of its
-record, which the eight lookup retries eight cycles apart must still find.
+record, which must still match once the record is stored.
 The test of ``buf_mutants`` checks that the walk-end output stays low in
 reset and in the first cycles after it, because the tracker leaves reset in
 the same cycle.
