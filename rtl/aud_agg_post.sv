@@ -56,19 +56,31 @@ module aud_agg_post
   logic                           pick_valid_r;
   queue_t                         pick_r;
   logic   [  WORDS-1:0][WORD-1:0] words;
+  logic   [  WORDS-1:0]           take_word;
+  logic   [   WORD-1:0]           take_bit;
+  logic   [  WORDS-1:0]           post_word;
+  logic   [   WORD-1:0]           post_bit;
 
   // ==========================================================================
   // Flags
   // ==========================================================================
 
-  // A post of the queue being taken in the same cycle keeps its flag
+  // Queue numbers decoded by word and by bit, then combined per flag. A post
+  // of the queue being taken in the same cycle keeps its flag.
   always_comb begin
-    flags_nxt = flags_r;
-    if (i_take) begin
-      flags_nxt = flags_nxt & ~(N_QUEUE'(1) << o_queue);
+    for (int w = 0; w < WORDS; w++) begin
+      take_word[w] = i_take && ((o_queue >> BIT_W) == QUEUE_W'(w));
+      post_word[w] = i_post_valid && ((i_post_queue >> BIT_W) == QUEUE_W'(w));
     end
-    if (i_post_valid) begin
-      flags_nxt = flags_nxt | (N_QUEUE'(1) << i_post_queue);
+    for (int b = 0; b < WORD; b++) begin
+      take_bit[b] = o_queue[BIT_W-1:0] == BIT_W'(b);
+      post_bit[b] = i_post_queue[BIT_W-1:0] == BIT_W'(b);
+    end
+    for (int w = 0; w < WORDS; w++) begin
+      for (int b = 0; b < WORD; b++) begin
+        flags_nxt[w*WORD+b] = (flags_r[w*WORD+b] && !(take_word[w] && take_bit[b]))
+                            || (post_word[w] && post_bit[b]);
+      end
     end
   end
 
