@@ -23,13 +23,14 @@ module aud_agg_sweep
     input  logic   i_peek_valid,
     input  peek_t  i_peek,
 
-    // Scheduler posts and withheld heads
-    input  logic               i_post_valid,
-    input  queue_t             i_post_queue,
-    input  logic               i_skip_valid,
-    input  queue_t             i_skip_queue,
-    output logic               o_pend_valid,
-    output logic   [STA_W-1:0] o_pend_sta,
+    // Scheduler posts, skipped heads and withheld heads
+    input  logic                 i_post_valid,
+    input  queue_t               i_post_queue,
+    input  logic   [N_RADIO-1:0] i_skip_valid,
+    input  queue_t [N_RADIO-1:0] i_skip_queue,
+    input  logic   [N_RADIO-1:0] i_lane_rec,
+    output logic                 o_pend_valid,
+    output logic   [  STA_W-1:0] o_pend_sta,
 
     // Window open and batch record
     output logic       o_open_valid,
@@ -66,6 +67,8 @@ module aud_agg_sweep
 );
 
   localparam int PCW = $clog2(PEEK_DEPTH + 1);
+  localparam int REFUSE_GAP = 64;  // cycles without forced peeks after a refusal
+  localparam int GAP_W = $clog2(REFUSE_GAP);
   localparam int PEEK_W = $bits(peek_t);
 
   typedef enum logic [2:0] {
@@ -100,11 +103,19 @@ module aud_agg_sweep
   logic                       e1_valid_r;
   queue_t                     e1_queue_r;
   logic                       e1_forced_r;
-  logic                       force_valid_r;
-  queue_t                     force_queue_r;
+  logic         [N_RADIO-1:0] skip_held_r;
+  logic         [N_RADIO-1:0] skip_ready_r;
+  queue_t       [N_RADIO-1:0] skip_queue_r;
+  logic         [N_RADIO-1:0] skip_pick;
+  logic                       force_post;
+  queue_t                     force_post_queue;
+  logic                       force_valid;
+  logic                       force_ready;
+  logic         [  GAP_W-1:0] force_gap_r;
+  queue_t                     force_queue;
+  logic                       force_take;
   logic                       peek_forced_r;
   logic                       head_forced;
-  logic                       skip_in_range;
   logic                       e1_backlog_r;
   logic                       e1_lossless_r;
   logic                       e1_both_r;
@@ -116,6 +127,7 @@ module aud_agg_sweep
   logic                       e2_valid_r;
   queue_t                     e2_queue_r;
   logic                       e2_open_r;
+  logic                       e2_forced_r;
   logic                       e2_pend_r;
   logic                       e2_stall;
   logic                       e2_fire;
@@ -130,6 +142,8 @@ module aud_agg_sweep
   // Visit
   visit_state_e               state_r;
   queue_t                     queue_r;
+  logic                       forced_r;
+  logic                       refused;
   logic         [ LIFE_W-1:0] lifetime_r;
   logic         [   SN_W-1:0] next_sn_r;
   logic                       have_info_r;
@@ -172,29 +186,98 @@ module aud_agg_sweep
       .i_take      (post_take)
   );
 
-  // One peek per cycle, posted queues first. Every peek in flight has room
-  // in both FIFOs, because a response pulse cannot wait.
-  assign peek_load = i_init_done && (!o_peek_valid || i_peek_ready)
-                   && (inflight_r != PCW'(PEEK_DEPTH));
-  assign post_take = peek_load && post_valid && !force_valid_r;
+  // A lane that skips a head marked by an earlier pass forces a visit, which
+  // releases the head whatever LIFETIME is now. The skip waits for the lane's
+  // record, so the visit does not find the queue still busy with the lane's
+  // own open.
+  //
+  // A refused forced visit is posted again and forced peeks pause for
+  // REFUSE_GAP cycles. The queue is busy, which always ends, or its station is
+  // being deleted, which empties it.
+  assign refused = (state_r == W_RSP) && i_open_rsp_valid && !i_open_ok && forced_r;
 
-  // A head marked by an earlier pass stays expired after LIFETIME is cleared,
-  // but its age no longer opens the queue. A lane that skips such a head
-  // forces a visit, which releases it.
-  assign skip_in_range = i_skip_valid && i_skip_queue[QUEUE_W-1:TID_W] <= last_sta_r;
+  // Post port, refusal first. A ready skip can wait, because its lane skips
+  // again only after a new open and read.
+  always_comb begin
+    skip_pick = '0;
+    for (int r = N_RADIO - 1; r >= 0; r--) begin
+      if (skip_ready_r[r]) begin
+        skip_pick = N_RADIO'(1) << r;
+      end
+    end
+    if (refused) begin
+      skip_pick = '0;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      force_valid_r <= 1'b0;
-    end else if (peek_load && force_valid_r) begin
-      force_valid_r <= 1'b0;
-    end else if (skip_in_range) begin
-      force_valid_r <= 1'b1;
-    end
-    if (!force_valid_r && skip_in_range) begin
-      force_queue_r <= i_skip_queue;
+      skip_held_r  <= '0;
+      skip_ready_r <= '0;
+    end else begin
+      for (int r = 0; r < N_RADIO; r++) begin
+        if (i_skip_valid[r]) begin
+          skip_held_r[r] <= 1'b1;
+        end else if (i_lane_rec[r]) begin
+          skip_held_r[r] <= 1'b0;
+        end
+
+        if (skip_held_r[r] && i_lane_rec[r]) begin
+          skip_ready_r[r] <= (skip_queue_r[r][QUEUE_W-1:TID_W] <= last_sta_r);
+        end else if (skip_pick[r]) begin
+          skip_ready_r[r] <= 1'b0;
+        end
+      end
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    for (int r = 0; r < N_RADIO; r++) begin
+      if (i_skip_valid[r]) begin
+        skip_queue_r[r] <= i_skip_queue[r];
+      end
+    end
+  end
+
+  always_comb begin
+    force_post       = refused || (skip_pick != '0);
+    force_post_queue = queue_r;
+    for (int r = 0; r < N_RADIO; r++) begin
+      if (skip_pick[r]) begin
+        force_post_queue = skip_queue_r[r];
+      end
+    end
+  end
+
+  // Forced visits, one flag per queue
+  aud_agg_post u_force (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_post_valid(force_post),
+      .i_post_queue(force_post_queue),
+      .o_valid     (force_valid),
+      .o_queue     (force_queue),
+      .i_take      (force_take)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      force_gap_r <= '0;
+    end else if (refused) begin
+      force_gap_r <= GAP_W'(REFUSE_GAP - 1);
+    end else if (force_gap_r != '0) begin
+      force_gap_r <= force_gap_r - 1'b1;
+    end
+  end
+
+  assign force_ready = force_valid && (force_gap_r == '0);
+
+  // One peek per cycle, forced visits first, then posted queues. Every peek
+  // in flight has room in both FIFOs, because a response pulse cannot wait.
+  assign peek_load = i_init_done && (!o_peek_valid || i_peek_ready)
+                   && (inflight_r != PCW'(PEEK_DEPTH));
+  assign force_take = peek_load && force_ready;
+  assign post_take = peek_load && post_valid && !force_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -208,7 +291,7 @@ module aud_agg_sweep
         o_peek_valid <= 1'b0;
       end
       inflight_r <= inflight_r + PCW'(peek_load) - PCW'(pop);
-      if (peek_load && !post_valid && !force_valid_r) begin
+      if (peek_load && !post_valid && !force_ready) begin
         if (next_r[TID_W-1:0] == '1 && next_r[QUEUE_W-1:TID_W] >= last_sta_r) begin
           next_r <= '0;
         end else begin
@@ -221,8 +304,8 @@ module aud_agg_sweep
   always_ff @(posedge i_clk) begin
     last_sta_r <= STA_W'(i_num_sta - 1'b1);
     if (peek_load) begin
-      o_peek_queue  <= force_valid_r ? force_queue_r : post_valid ? post_queue : next_r;
-      peek_forced_r <= force_valid_r;
+      o_peek_queue  <= force_ready ? force_queue : post_valid ? post_queue : next_r;
+      peek_forced_r <= force_ready;
     end
   end
 
@@ -315,9 +398,10 @@ module aud_agg_sweep
 
   always_ff @(posedge i_clk) begin
     if (e1_move) begin
-      e2_queue_r <= e1_queue_r;
-      e2_open_r  <= expired_head || overdue_behind || (e1_forced_r && e1_backlog_r);
-      e2_pend_r  <= withheld && !expired_head;
+      e2_queue_r  <= e1_queue_r;
+      e2_open_r   <= expired_head || overdue_behind || (e1_forced_r && e1_backlog_r);
+      e2_forced_r <= e1_forced_r;
+      e2_pend_r   <= withheld && !expired_head;
     end
   end
 
@@ -408,6 +492,7 @@ module aud_agg_sweep
   always_ff @(posedge i_clk) begin
     if (state_r == W_IDLE && e2_valid_r && e2_open_r) begin
       queue_r    <= e2_queue_r;
+      forced_r   <= e2_forced_r;
       lifetime_r <= i_ac_cfg[tid_to_ac(e2_queue_r[TID_W-1:0])].lifetime;
     end
     if (state_r == W_RSP && i_open_rsp_valid) begin
@@ -589,6 +674,12 @@ module aud_agg_sweep
   a_prefix_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) expired_r <= EXP_W'(SWEEP_MAX))
   else $error("aud_agg_sweep: expired prefix over its bound");
+
+  // A lane sends the record of a skipped head before it opens again
+  a_skip_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_skip_valid & (skip_held_r | skip_ready_r)) == '0)
+  else $error("aud_agg_sweep: skip of a lane whose previous skip is still held");
 
   a_rsp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_open_rsp_valid |-> state_r == W_RSP)
