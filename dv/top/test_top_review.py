@@ -2,10 +2,13 @@
 # test_top_review.py  Directed tests of the design review findings
 # ============================================================================
 
+from collections import Counter
+
 import cocotb
 
 from model.aud_model import StationConfig
-from model.records import BE, DISABLED, NO_STATION, TXOP_SHORT, VI, ba_header_word
+from model.records import (BE, DISABLED, NO_STATION, STATUS_NAME, TXOP_SHORT, VI,
+                           ba_header_word)
 from tb.env import start_env
 from tb.traffic import host_traffic, setup_stations
 
@@ -129,20 +132,26 @@ async def dr09_empty_reasons(dut):
 
     # Four frames aged past a lifetime of one unit leave the ring, so a lane never meets them
     await env.configure_ac(BE, lifetime=1)
-    for _ in range(4):
-        env.send(6, 0, 100)
+    aged = [env.send(6, 0, 100) for _ in range(4)]
     await env.ingress_idle()
     await env.wait_cycles(2 * 1024 + 100)
     _, beats, _ = await radio.request_batch(BE, 60000, bound=0)
     assert reason(beats) == NO_STATION, f"reason {reason(beats)} for a queue of expired frames"
     seen.append(reason(beats))
+
+    # Frames the sweep has not yet released are no longer expired once LIFETIME is 0, so
+    # they may fill the next batch and leave the new frame for the drain.
     await env.configure_ac(BE, lifetime=0)
     env.send(6, 0, 100)
     await env.ingress_idle()
     await normal()
 
     env.report("empty-batch reasons seen", [(str(code), "yes") for code in seen])
+    radio.configure(acs=(BE,), txop=(60000, 60000), loss=0.0, ssn_shift=0.0)
+    radio.start()
     await env.drain(limit=20000)
+    statuses = Counter(STATUS_NAME[env.model.frames[desc.cookie].status] for desc in aged)
+    env.report("aged frames after the LIFETIME clear", sorted(statuses.items()))
     await env.check_quiescent()
 
 
