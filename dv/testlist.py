@@ -187,6 +187,8 @@ TESTS += [
     top_test("top_sched_events", "test_top_sched", seed=86, timeout=3600,
              plusargs=("+sched=events",),
              known_issue="NO_STATION while stations are servable"),
+    top_test("top_sched_events_toggle", "test_top_sched", seed=87, timeout=3600,
+             plusargs=("+sched=events_toggle",)),
 ]
 
 TESTS += [

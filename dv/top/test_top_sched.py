@@ -10,6 +10,7 @@ from cocotb.triggers import RisingEdge, Timer
 
 from model.aud_model import RETURNED
 from model.records import AC_TIDS, BE, BK, MGMT, N_RADIO, N_STA, NO_STATION, VI, VO, mpdu_cost
+from tb import regs
 from tb.env import CLOCK_NS, start_env
 from tb.service import (LATENCY_MAX, Feeder, Requester, lead_holds, lead_statement, now_us,
                         reason, set_timing, station, stop_all, wait_until_us)
@@ -598,5 +599,140 @@ async def event_stress(dut):
         ("rings at quiescence (radio, AC, answer)", answers),
     ])
     for sta in STRESS_SLEEPERS + STRESS_TWT:
+        await env.configure_station(sta, replace(cfgs[sta], sleep=False, twt_duration=0))
+    await finish(env, acs=(BK, BE, VI, VO))
+
+
+# ============================================================================
+# Event stress with TIM bits set and cleared
+# ============================================================================
+
+TOGGLE_TICK_DIV = 4
+TOGGLE_CYCLES   = 80000
+TOGGLE_RELEASE  = 1500000
+TOGGLE_SLEEPERS = list(range(0, 512))
+TOGGLE_AWAKE    = list(range(512, 576))
+TOGGLE_TWT      = list(range(576, N_STA))
+
+
+@sched_test("events_toggle")
+async def event_stress_toggle(dut):
+    """Sleeping stations whose backlog comes and goes, under TWT periods on 960 stations.
+
+    Stations 0 to 511 sleep on all three radios with BK data frames only, so
+    each frame the aging sweep releases can clear a TIM bit. One frame goes to
+    a sleeper every cycle, to one with no frame queued whenever there is such
+    a station, so that TIM bits are set and cleared throughout. Stations 0 to
+    511 and 576 to 1,023 have TWT periods of 400 us every 1,000 us. Stations
+    512 to 575 are put to sleep and woken 64 at a time. The radios ask on
+    every AC. At quiescence the TIM bitmaps are read and every ring is asked
+    once.
+    """
+    env = await start_env(dut, watchdog_cycles=3000000)
+    announce(env, "event_stress_toggle", [
+        f"TICK_DIV {TOGGLE_TICK_DIV}: a time unit is 4,096 cycles, so a BK frame expires"
+        f" within 8,192 cycles and the aging sweep pass decides when its TIM bit clears",
+        "BK lifetime 1, NUM_STA 1,024, no lifetime on the other ACs",
+        "stations 512 to 575 have no TWT period, so the model can judge NO_STATION answers"])
+    await env.set_tick_div(TOGGLE_TICK_DIV)
+    await env.configure_ac(BK, lifetime=1)
+    now = await now_us(env)
+    cfgs = {}
+
+    def period(sta):
+        return dict(twt_start=now + 500 + sta % 10 * 100, twt_duration=400, twt_interval=1000)
+
+    for sta in TOGGLE_SLEEPERS:
+        cfgs[sta] = await env.configure_station(sta, station(radios=0b111, sleep=True,
+                                                             **period(sta)))
+    for sta in TOGGLE_AWAKE:
+        cfgs[sta] = await env.configure_station(sta, station(radios=0b111, max_mpdus=8))
+    for sta in TOGGLE_TWT:
+        cfgs[sta] = await env.configure_station(sta, station(radios=0b111, max_mpdus=8,
+                                                             **period(sta)))
+
+    def sleeper_empty(sta):
+        return not any(env.model.queue(sta, tid).backlogged() for tid in AC_TIDS[BK])
+
+    # Look a few sleepers ahead for an empty one, which keeps the search short
+    async def sleeper_traffic():
+        position = 0
+        for index in range(TOGGLE_CYCLES // 2):
+            chosen = TOGGLE_SLEEPERS[position % len(TOGGLE_SLEEPERS)]
+            for step in range(32):
+                sta = TOGGLE_SLEEPERS[(position + step) % len(TOGGLE_SLEEPERS)]
+                if sleeper_empty(sta):
+                    chosen = sta
+                    break
+            position = TOGGLE_SLEEPERS.index(chosen) + 1
+            env.send(chosen, AC_TIDS[BK][index % 2], 100)
+            await Timer(CLOCK_NS, unit="ns")
+
+    async def mass_commits():
+        asleep = False
+        while True:
+            await env.wait_cycles(6000)
+            asleep = not asleep
+            for sta in TOGGLE_AWAKE:
+                cfgs[sta] = await env.configure_station(sta, replace(cfgs[sta], sleep=asleep))
+
+    async def tim_clears():
+        """Count TIM bits of radio 0 seen set and later clear, one word per read."""
+        seen, cleared, word = [0] * 16, 0, 0
+        while True:
+            value = await env.read(regs.tim_address(0, word))
+            cleared += bin(seen[word] & ~value).count("1")
+            seen[word] = value
+            word = (word + 1) % 16
+            counts["TIM bits seen clearing"] = cleared
+            await env.wait_cycles(200)
+
+    counts = Counter()
+    awake_levels = {(sta, tid): 3 for sta in TOGGLE_AWAKE + TOGGLE_TWT[::8]
+                    for tid in (0, 4, 6)}
+    feeder = Feeder(env, awake_levels, length=200, period=400).start()
+    tasks = [cocotb.start_soon(sleeper_traffic()), cocotb.start_soon(mass_commits()),
+             cocotb.start_soon(tim_clears())]
+    requesters = [Requester(env, radio, (BK, BE, VI, VO), gap=20, delay=(10, 80)).start()
+                  for radio in range(N_RADIO)]
+    start = env.cycle
+    while env.cycle - start < TOGGLE_CYCLES:
+        await env.wait_cycles(5000)
+    for task in tasks:
+        task.cancel()
+    await stop_all(requesters)
+    feeder.stop()
+
+    # Quiescence: every data frame of the sleepers expires, so their TIM bits clear
+    sleeper_data = [frame for frame in env.model.frames.values()
+                    if frame.desc.sta in TOGGLE_SLEEPERS]
+    limit = env.cycle + TOGGLE_RELEASE
+    while any(frame.state != RETURNED for frame in sleeper_data):
+        assert env.cycle < limit, "sleeping stations' data frames not released by the sweep"
+        await env.wait_cycles(5000)
+    for sta in TOGGLE_AWAKE:
+        cfgs[sta] = await env.configure_station(sta, replace(cfgs[sta], sleep=False))
+    await env.wait_cycles(2 * env.model.settle_bound() + 2000)
+    await env.check_tim()
+
+    # Every ring once
+    answers = []
+    for radio in env.radios:
+        for ac in (BK, BE, VI, VO):
+            request_cycle, beats, batch = await radio.request(ac, 60000)
+            answers.append((radio.index, ac, batch.sta if batch else f"reason {reason(beats)}"))
+            if batch is not None:
+                radio.complete(batch, lost=set())
+    await env.wait_cycles(2000)
+    env.model._judge_no_station(final=True)
+    env.report("event stress with TIM clears", [(f"radio {requester.radio.index}",
+                                                 requester.summary())
+                                                for requester in requesters] + [
+        ("sleeper frames", len(sleeper_data)),
+        ("TIM bits of words 0 to 15 seen clearing on radio 0", counts["TIM bits seen clearing"]),
+        ("rings at quiescence (radio, AC, answer)", answers),
+    ])
+    assert counts["TIM bits seen clearing"] > 0, "no TIM bit of a sleeper was seen to clear"
+    for sta in TOGGLE_SLEEPERS + TOGGLE_TWT:
         await env.configure_station(sta, replace(cfgs[sta], sleep=False, twt_duration=0))
     await finish(env, acs=(BK, BE, VI, VO))
