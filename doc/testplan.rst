@@ -196,7 +196,8 @@ Register access (10.1, 10.2)   ``top_registers``                               `
 Counters (10.5)                ``top_registers``
                                (``counters_against_model``),
                                ``csr_regs`` (``test_counters``)
-TIM (10.6)                     ``top_registers`` (``tim_against_model``)
+TIM (10.6)                     ``top_registers`` (``tim_against_model``),
+                               ``top_sched_events_toggle``
 Time base (10.7)               ``csr_regs`` (``test_tim_irq_timebase``)
 Reset (12)                     ``top_reset``, every ``*_random_init`` entry    ``c_apb_first_cycle``
 Throughput and latency (13)    ``top_target_throughput``,                      ``c_batch_one``,
