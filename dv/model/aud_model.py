@@ -32,6 +32,8 @@ VISIBLE        = 64    # admitted frame visible to the scheduler
 LEAD_US        = 64    # scheduler lead before a TWT end or a head expiry
 SETTLE_BASE    = 64    # settle bound of ring membership, fixed part
 SETTLE_PER_STA = 4     # settle bound, cycles per enabled station
+TWT_START_BASE = 64    # TWT period start until servable, fixed part
+TWT_START_STA  = 8     # TWT period start until servable, cycles per enabled station
 BUSY_SLACK     = 2000  # completion handshake and walk start after the testbench queues it
 WALK_PER_FRAME = 4     # completion walk, cycles per frame of the batch
 NO_STATION_LAG = 256   # cycles after a NO_STATION request before it is judged
@@ -139,6 +141,22 @@ def in_period(cfg, now_us):
     if cfg.twt_interval:
         offset %= cfg.twt_interval
     return offset + LEAD_US < cfg.twt_duration
+
+
+def in_period_span(cfg, us_lo, us_hi):
+    """in_period at every microsecond from us_lo to us_hi.
+
+    The commit rules keep the duration within the interval, so a span that
+    ends inside the lead-shortened period cannot cross into the next one.
+    """
+    if cfg.twt_duration == 0:
+        return True
+    offset = (us_lo - cfg.twt_start) % (1 << 32)
+    if offset >= 1 << 31:
+        return False
+    if cfg.twt_interval:
+        offset %= cfg.twt_interval
+    return offset + (us_hi - us_lo) + LEAD_US < cfg.twt_duration
 
 
 def in_service(cfg, now_us):
@@ -514,6 +532,7 @@ class Model:
         frame.admitted = frame.may_admit and not frame.tentative
         if frame.may_admit:
             self.queue(*frame.key).fresh.append(frame)
+            self.sched.backlog_maybe_kept(desc.sta, TID_TO_AC[desc.tid], cycle)
             frame.state = QUEUED
             if self.deleting(desc.sta, cycle + APB_SLACK + DELETE_SETTLE):
                 frame.expect.add(FLUSHED)
@@ -861,7 +880,8 @@ class Model:
 
         # Close: the estimate is charged, and a station left without backlog loses its deficit
         self.sched.charge(radio, ac, sta, record.estimate(), cap, header_cycle)
-        self._backlog_check(sta, ac, header_cycle)
+        # The ring update that judges the backlog can come up to the settle bound after the close
+        self._backlog_check(sta, ac, header_cycle, end_cycle + CLOSE_SLACK + self.settle_bound())
         self._judge_no_station()
         return record
 
@@ -893,15 +913,42 @@ class Model:
     def deficit_cap(self, sta, ac):
         return self.credit(sta, ac) + self.ac_cfg[ac].now.txop
 
-    def _backlog_check(self, sta, ac, cycle):
-        """A batch that leaves no frame of the AC, or only frames not yet in the buffer."""
+    def _backlog_check(self, sta, ac, cycle, close):
+        """A batch that leaves no frame of the AC, or only frames not yet in the buffer.
+
+        close is the latest cycle at which the block judges the backlog.
+        """
         held = [frame for tid in AC_TIDS[ac] for frame in self.queue(sta, tid).order()]
-        if any(frame.cycle < cycle - VISIBLE - 64 and not frame.tentative for frame in held):
+        if any(self._surely_held(frame, cycle, close) for frame in held):
             return
         recent = held or any(frame.desc.sta == sta and TID_TO_AC[frame.desc.tid] == ac
                              and frame.state not in (RETURNED, RELEASING, INFLIGHT)
                              for frame in self.frames_since(cycle - VISIBLE - 64))
-        self.sched.backlog_gone(sta, ac, certain=not recent)
+        self.sched.backlog_gone(sta, ac, certain=not recent, close=close)
+
+    def _surely_held(self, frame, cycle, close):
+        """Whether the block surely holds a frame as backlog at a close between the cycles.
+
+        A retry counts only once the walk of its completion is surely over, and
+        a frame that may have expired or reached its retry limit may be gone.
+        """
+        if frame.cycle >= cycle - VISIBLE - 64 or frame.tentative:
+            return False
+        if RETRY_LIMIT in frame.expect or self.expiry(frame, close)[0]:
+            return False
+        if frame.state == RETRY:
+            queue = self.queue(*frame.key)
+            if queue.busy_until >= cycle:
+                return False
+
+            # Only an acceptance already dated counts, to keep that date unchanged
+            index = getattr(queue, "completion_index", None)
+            seen = getattr(queue, "accepted_seen", None)
+            if index is None:
+                return True
+            return seen is not None and seen[0] == index and \
+                seen[1] + BUSY_SLACK + WALK_PER_FRAME * len(queue.last_batch.frames) < cycle
+        return True
 
     def frames_since(self, cycle):
         """Frames admitted at or after a cycle, newest first."""
@@ -983,6 +1030,11 @@ class Model:
         return SETTLE_PER_STA * max(self.num_sta.during(self.latest - 5000, self.latest)) \
             + SETTLE_BASE
 
+    def twt_start_bound(self):
+        """Cycles from a TWT period start until the station is servable."""
+        return TWT_START_STA * max(self.num_sta.during(self.latest - 5000, self.latest)) \
+            + TWT_START_BASE
+
     def linked_bound(self):
         """Cycles from an event at the ports until a station it makes servable is linked."""
         return self.settle_bound() + VISIBLE + STA_SETTLE + APB_SLACK + BUSY_SLACK
@@ -996,7 +1048,7 @@ class Model:
         first = cycle - self.settle_bound() - VISIBLE - STA_SETTLE - APB_SLACK
         found = set()
         num_sta = min(self.num_sta.during(first, cycle))
-        us_lo, us_hi = self.us_range(first)[0], self.us_range(cycle)[1]
+        us_hi = self.us_range(cycle)[1]
         for (sta, tid), queue in list(self.queues.items()):
             if TID_TO_AC[tid] != ac or sta >= num_sta or sta in self.deletes:
                 continue
@@ -1017,15 +1069,19 @@ class Model:
             cfgs = self.station(sta).during(first, cycle)
             if not all(cfg.enable and cfg.radios >> radio & 1 and not cfg.sleep for cfg in cfgs):
                 continue
+
+            # A period start is seen by the TWT sweep, which takes longer than the settle bound
             if any(cfg.twt_duration for cfg in cfgs):
-                if us_hi - us_lo > 4096 or not all(
-                        in_period(cfg, us) for cfg in cfgs for us in range(us_lo, us_hi + 1)):
+                twt_first = cycle - self.twt_start_bound() - STA_SETTLE - APB_SLACK
+                twt_lo = self.us_range(twt_first)[0]
+                if self.us_base is None or not all(
+                        in_period_span(cfg, twt_lo, us_hi)
+                        for cfg in self.station(sta).during(twt_first, cycle)):
                     continue
             head = next(iter(queue.order()), None)
             if head is None or head.tentative or head.cycle > first:
                 continue
-            if any(not frame.lossless and self._withheld_possible(frame, first, cycle)
-                   for frame in queue.order()):
+            if self._head_withheld_possible(queue, first, cycle):
                 continue
             found.add((sta, tid))
         if not found:
@@ -1061,6 +1117,20 @@ class Model:
             seen = (index, cycle)
             queue.accepted_seen = seen
         return seen[1] + BUSY_SLACK + WALK_PER_FRAME * len(queue.last_batch.frames) < first
+
+    def _head_withheld_possible(self, queue, first, cycle):
+        """Whether the head frame, or a frame that may have become the head, may be withheld.
+
+        Frames behind the head do not decide servability. A retry that may have
+        reached its retry limit can already be gone, so the frame behind it is
+        judged too.
+        """
+        for frame in queue.order():
+            if not frame.lossless and self._withheld_possible(frame, first, cycle):
+                return True
+            if RETRY_LIMIT not in frame.expect and not frame.tentative:
+                return False
+        return False
 
     def _withheld_possible(self, frame, first, cycle):
         history = self.ac_cfg[TID_TO_AC[frame.desc.tid]]

@@ -48,6 +48,7 @@ def ledger_run(seed, batches, apply_after=4):
     ledger = Ledger(complaints.append, apply_slack=apply_after)
     ledger.strict = True
     pending = []
+    credited = {}
     for step in range(batches):
         for item in list(pending):
             sta, delta, sent = item
@@ -63,16 +64,19 @@ def ledger_run(seed, batches, apply_after=4):
         following = entry["cost"] if len(costs) < entry["max_mpdus"] else None
         low, high = b2_bracket(costs, following, [OVERHEAD], [entry["code"]])
         ledger.take(0, 1, sta, low, high, credit, cap, step, f"step {step}")
+        credited[sta] = entry["credits"]
         ledger.charge(0, 1, sta, estimate, cap, step)
         reference.close(sta, estimate)
         measured = int(estimate * (1 + rng.uniform(-JITTER, JITTER)))
         pending.append((sta, estimate - measured, step))
         ledger.correct(0, 1, sta, estimate, measured, cap, step)
-    for sta, entry in reference.stations.items():
+
+    # The placement after a station's last take is credited out of the ledger's sight
+    for sta, count in credited.items():
         low, high = ledger.credits(0, 1, sta)
-        if not low <= entry["credits"] <= high:
-            complaints.append(f"seed {seed}: station {sta} credited {entry['credits']}"
-                              f" times, ledger says {low} to {high}")
+        if not low <= count <= high:
+            complaints.append(f"seed {seed}: station {sta} credited {count} times by its last"
+                              f" take, ledger says {low} to {high}")
     return complaints
 
 

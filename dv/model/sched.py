@@ -34,6 +34,7 @@ class Entry:
     takes: int = 0
     last_close: float = -math.inf
     pending: list = field(default_factory=list)   # [sent cycle, delta, error, known order]
+    lost: tuple = None       # (low, high, latest judging cycle) before a certain loss
     log: list = field(default_factory=list)
 
     def widen(self, low, high):
@@ -108,9 +109,9 @@ class Ledger:
         # Credits since the last take
         fits = []
         for count in range(CREDIT_SEARCH):
-            # A credit may saturate anywhere from WEIGHT x QUANTUM up to the bound
+            # Each credit saturates at the bound
             top = min(entry.high + count * credit, cap)
-            bottom = min(entry.low + count * credit, max(credit, entry.low))
+            bottom = min(entry.low + count * credit, cap)
             if bottom + below > seen_high:
                 break
             if top + above >= seen_low:
@@ -155,8 +156,11 @@ class Ledger:
         error = estimate * ESTIMATE_ERROR + 1
         entry.pending.append([cycle, estimate - measured, error, True])
 
-    def backlog_gone(self, sta, ac, certain):
-        """The station had no backlog of the AC, so it may have lost its deficits."""
+    def backlog_gone(self, sta, ac, certain, close=None):
+        """The station had no backlog of the AC, so it may have lost its deficits.
+
+        close is the latest cycle at which the block can have judged a certain loss.
+        """
         for (radio, entry_ac, entry_sta), entry in self.entries.items():
             if entry_sta != sta or entry_ac != ac:
                 continue
@@ -165,9 +169,20 @@ class Ledger:
             for item in entry.pending:
                 item[3] = False
             if certain:
+                entry.lost = (entry.low, entry.high, close)
                 entry.low = entry.high = Fraction(0)
             else:
                 entry.widen(Fraction(0), Fraction(0))
+
+    def backlog_maybe_kept(self, sta, ac, cycle):
+        """A frame admitted before the loss was judged may have kept the deficit."""
+        for (_, entry_ac, entry_sta), entry in self.entries.items():
+            if entry_sta != sta or entry_ac != ac or entry.lost is None:
+                continue
+            low, high, close = entry.lost
+            if cycle <= close:
+                entry.widen(low, high)
+            entry.lost = None
 
     # ========================================================================
     # Queries for the tests
