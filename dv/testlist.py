@@ -178,7 +178,8 @@ TESTS += [
              known_issue="a station whose batches are cut is never served"),
     top_test("top_sched_rv02", "test_top_sched", seed=83, timeout=2400,
              plusargs=("+sched=rv02",),
-             known_issue="first MPDU up to 54 cycles after the request"),
+             known_issue="deficit kept by a station whose close leaves no backlog, and "
+                         "first MPDU up to 54 cycles after the request"),
     top_test("top_sched_rv04", "test_top_sched", seed=84, timeout=1800,
              plusargs=("+sched=rv04",)),
     top_test("top_sched_rv05", "test_top_sched", seed=85, timeout=1800,
@@ -189,6 +190,9 @@ TESTS += [
              known_issue="NO_STATION while stations are servable"),
     top_test("top_sched_events_toggle", "test_top_sched", seed=87, timeout=3600,
              plusargs=("+sched=events_toggle",)),
+    top_test("top_sched_deficit_loss", "test_top_sched", seed=88, timeout=900,
+             plusargs=("+sched=deficit_loss",),
+             known_issue="deficit kept by a station whose close leaves no backlog"),
 ]
 
 TESTS += [

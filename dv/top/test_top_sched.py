@@ -9,7 +9,8 @@ import cocotb
 from cocotb.triggers import RisingEdge, Timer
 
 from model.aud_model import RETURNED
-from model.records import AC_TIDS, BE, BK, MGMT, N_RADIO, N_STA, NO_STATION, VI, VO, mpdu_cost
+from model.records import (AC_TIDS, BE, BK, MGMT, N_RADIO, N_STA, NO_STATION, VI, VO,
+                           airtime, byte_budget, mpdu_cost)
 from tb import regs
 from tb.env import CLOCK_NS, start_env
 from tb.service import (LATENCY_MAX, Feeder, Requester, lead_holds, lead_statement, now_us,
@@ -310,6 +311,78 @@ async def rv02_busy_from_other_radio(dut):
 
 
 # ============================================================================
+# Deficit lost by a station left without backlog
+# ============================================================================
+
+LOSS_QUANTUM = 4000
+LOSS_WEIGHT  = 4
+LOSS_CODE    = 2000
+LOSS_LENGTH  = 600
+LOSS_FIRST   = 4
+LOSS_SECOND  = 200
+
+
+@sched_test("deficit_loss")
+async def deficit_lost_when_drained(dut):
+    """A batch takes every frame of the station's only TID, then a backlog comes back.
+
+    The station is alone on ring (0, BE). Its close finds no backlogged TID of
+    the AC, so the deficit is set to zero, and when frames come back it is
+    credited once for the next round. The second batch is cut by B2, so its
+    size shows the deficit: WEIGHT x QUANTUM when the loss took place, and the
+    deficit left by the first batch when it did not.
+    """
+    env = await start_env(dut, watchdog_cycles=400000)
+    credit = LOSS_WEIGHT * LOSS_QUANTUM
+    cost = mpdu_cost(LOSS_LENGTH)
+    expected = byte_budget(credit, 640, LOSS_CODE) // cost
+    left = credit - airtime(LOSS_FIRST * cost, LOSS_CODE, 640)
+    kept = byte_budget(left, 640, LOSS_CODE) // cost
+    announce(env, "deficit_loss", [
+        f"QUANTUM {LOSS_QUANTUM}, weight {LOSS_WEIGHT}, TXOP_LIMIT 64,000, {LOSS_LENGTH}-byte"
+        f" frames at code {LOSS_CODE}: a deficit of {credit} admits {expected} MPDUs through"
+        f" B2, and the {float(left):.0f} left by a first batch of {LOSS_FIRST} would admit"
+        f" {kept}",
+        "NUM_STA 16, reset TICK_DIV, no lifetime, measured airtime equal to the estimate"])
+    await env.set_num_sta(16)
+    await env.configure_ac(BE, quantum=LOSS_QUANTUM, txop=64000)
+    sta = 3
+    await env.configure_station(sta, station(weight=LOSS_WEIGHT, max_mpdus=1024,
+                                             max_bytes=(1 << 24) - 1))
+    await env.set_rate(0, sta, LOSS_CODE)
+    await env.rate_source.wait()
+    radio = env.radios[0]
+
+    # Drain the only TID
+    for _ in range(LOSS_FIRST):
+        env.send(sta, 0, LOSS_LENGTH)
+    await env.ingress_idle()
+    await env.cycles(env.model.settle_bound() + 100)
+    _, beats, first = await radio.request_batch(BE, 64000)
+    assert first is not None and len(first.frames) == LOSS_FIRST, \
+        f"first batch {len(first.frames) if first else reason(beats)}, expected {LOSS_FIRST} MPDUs"
+    radio.complete(first, lost=set(), measured=int(first.estimate()))
+    await env.cycles(2000)
+
+    # Backlog again
+    for _ in range(LOSS_SECOND):
+        env.send(sta, 0, LOSS_LENGTH)
+    await env.ingress_idle()
+    await env.cycles(env.model.settle_bound() + 100)
+    _, beats, second = await radio.request_batch(BE, 64000)
+    size = len(second.frames) if second else None
+    env.report("deficit after a batch that left no backlog", [
+        ("second batch", f"{size} MPDUs" if second else f"reason {reason(beats)}"),
+        ("expected with the deficit lost", f"{expected} MPDUs"),
+        ("expected with the deficit kept", f"{kept} MPDUs"),
+    ])
+    assert size == expected, f"second batch of {size} MPDUs, expected {expected} from a lost" \
+                             f" deficit ({kept} would mean the deficit was kept)"
+    radio.complete(second, lost=set(), measured=int(second.estimate()))
+    await finish(env)
+
+
+# ============================================================================
 # RV-04: enqueue behind a batch that takes every frame it saw
 # ============================================================================
 
@@ -499,6 +572,27 @@ async def complete_later(env, radio, batch):
 # Event stress
 # ============================================================================
 
+QUIET_ANSWER = 20000   # cycles allowed for a request at quiescence
+
+
+async def ask_every_ring(env):
+    """One request on every ring, each answer awaited for at most QUIET_ANSWER cycles."""
+    answers = []
+    for radio in env.radios:
+        for ac in (BK, BE, VI, VO):
+            task = cocotb.start_soon(radio.request(ac, 60000))
+            start = env.cycle
+            while not task.done():
+                assert env.cycle - start < QUIET_ANSWER, \
+                    f"radio {radio.index} AC {ac}: request at quiescence not answered within" \
+                    f" {QUIET_ANSWER} cycles, answers so far {answers}"
+                await env.wait_cycles(100)
+            request_cycle, beats, batch = task.result()
+            answers.append((radio.index, ac, batch.sta if batch else f"reason {reason(beats)}"))
+            if batch is not None:
+                radio.complete(batch, lost=set())
+    return answers
+
 STRESS_TICK_DIV = 16
 STRESS_CYCLES   = 80000
 STRESS_RELEASE  = 1500000  # cycles for the sweep to release 40,000 expired frames
@@ -585,13 +679,7 @@ async def event_stress(dut):
     await env.check_tim()
 
     # Every ring once: the model judges NO_STATION, and a batch for a sleeper fails it
-    answers = []
-    for radio in env.radios:
-        for ac in (BK, BE, VI, VO):
-            request_cycle, beats, batch = await radio.request(ac, 60000)
-            answers.append((radio.index, ac, batch.sta if batch else f"reason {reason(beats)}"))
-            if batch is not None:
-                radio.complete(batch, lost=set())
+    answers = await ask_every_ring(env)
     await env.wait_cycles(2000)
     env.model._judge_no_station(final=True)
     env.report("event stress", [(f"radio {requester.radio.index}", requester.summary())
@@ -716,13 +804,7 @@ async def event_stress_toggle(dut):
     await env.check_tim()
 
     # Every ring once
-    answers = []
-    for radio in env.radios:
-        for ac in (BK, BE, VI, VO):
-            request_cycle, beats, batch = await radio.request(ac, 60000)
-            answers.append((radio.index, ac, batch.sta if batch else f"reason {reason(beats)}"))
-            if batch is not None:
-                radio.complete(batch, lost=set())
+    answers = await ask_every_ring(env)
     await env.wait_cycles(2000)
     env.model._judge_no_station(final=True)
     env.report("event stress with TIM clears", [(f"radio {requester.radio.index}",
