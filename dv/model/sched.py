@@ -6,7 +6,7 @@ import math
 from dataclasses import dataclass, field
 from fractions import Fraction
 
-from .records import mpdu_cost
+from .records import N_RADIO, mpdu_cost
 
 ESTIMATE_ERROR = Fraction(5, 10000)
 UNIT_SLACK     = 2       # 1/16 us, fraction bits dropped by B2 and the estimate
@@ -161,8 +161,9 @@ class Ledger:
 
         close is the latest cycle at which the block can have judged a certain loss.
         """
-        for (radio, entry_ac, entry_sta), entry in self.entries.items():
-            if entry_sta != sta or entry_ac != ac:
+        for radio in range(N_RADIO):
+            entry = self.entries.get((radio, ac, sta))
+            if entry is None:
                 continue
 
             # A correction may have come before the loss or after it
@@ -176,8 +177,9 @@ class Ledger:
 
     def backlog_maybe_kept(self, sta, ac, cycle):
         """A frame admitted before the loss was judged may have kept the deficit."""
-        for (_, entry_ac, entry_sta), entry in self.entries.items():
-            if entry_sta != sta or entry_ac != ac or entry.lost is None:
+        for radio in range(N_RADIO):
+            entry = self.entries.get((radio, ac, sta))
+            if entry is None or entry.lost is None:
                 continue
             low, high, close = entry.lost
             if cycle <= close:
