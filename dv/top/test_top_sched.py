@@ -593,6 +593,20 @@ async def ask_every_ring(env):
                 radio.complete(batch, lost=set())
     return answers
 
+
+async def stop_requesters(env, requesters):
+    """Stop the request loops, failing with the radio named when a request stays unanswered."""
+    for requester in requesters:
+        requester.running = False
+    start = env.cycle
+    for requester in requesters:
+        while requester.task is not None and not requester.task.done():
+            last = requester.answers[-1][0] if requester.answers else None
+            assert env.cycle - start < QUIET_ANSWER, \
+                f"radio {requester.radio.index}: request not answered {env.cycle - start}" \
+                f" cycles after the end of the run, last answered request at cycle {last}"
+            await env.wait_cycles(100)
+
 STRESS_TICK_DIV = 16
 STRESS_CYCLES   = 80000
 STRESS_RELEASE  = 1500000  # cycles for the sweep to release 40,000 expired frames
@@ -663,7 +677,7 @@ async def event_stress(dut):
         await env.wait_cycles(5000)
     for task in tasks:
         task.cancel()
-    await stop_all(requesters)
+    await stop_requesters(env, requesters)
     feeder.stop()
 
     # Quiescence: data frames of the sleepers expire, management frames stay
@@ -788,7 +802,7 @@ async def event_stress_toggle(dut):
         await env.wait_cycles(5000)
     for task in tasks:
         task.cancel()
-    await stop_all(requesters)
+    await stop_requesters(env, requesters)
     feeder.stop()
 
     # Quiescence: every data frame of the sleepers expires, so their TIM bits clear
