@@ -187,7 +187,7 @@ TESTS += [
              known_issue="first MPDU up to 52 cycles after the request"),
     top_test("top_sched_events", "test_top_sched", seed=86, timeout=3600,
              plusargs=("+sched=events",),
-             known_issue="NO_STATION while stations are servable"),
+             known_issue="a VO request on radio 0 is never answered at the end of the run"),
     top_test("top_sched_events_toggle", "test_top_sched", seed=87, timeout=3600,
              plusargs=("+sched=events_toggle",)),
     top_test("top_sched_deficit_loss", "test_top_sched", seed=88, timeout=900,

@@ -602,9 +602,12 @@ async def stop_requesters(env, requesters):
     for requester in requesters:
         while requester.task is not None and not requester.task.done():
             last = requester.answers[-1][0] if requester.answers else None
+            radio = requester.radio
+            state = (f"AC {int(radio.req_data.value) >> 18 & 3}, handshake"
+                     f" {'waiting' if int(radio.req_valid.value) else 'done'}")
             assert env.cycle - start < QUIET_ANSWER, \
-                f"radio {requester.radio.index}: request not answered {env.cycle - start}" \
-                f" cycles after the end of the run, last answered request at cycle {last}"
+                f"radio {radio.index}: request not answered {env.cycle - start} cycles after" \
+                f" the end of the run ({state}), last answered request at cycle {last}"
             await env.wait_cycles(100)
 
 STRESS_TICK_DIV = 16
