@@ -137,8 +137,7 @@ TESTS += [
     top_test("top_random_seed2", "test_top_random", seed=12, timeout=900, random_init=True),
     top_test("top_reset", "test_top_reset", seed=21, random_init=True),
     top_test("top_corners", "test_top_corners", seed=31, timeout=1500),
-    top_test("top_review", "test_top_review", seed=41, timeout=900,
-             known_issue="dr09_empty_reasons: one frame stays queued at the drain"),
+    top_test("top_review", "test_top_review", seed=41, timeout=900),
     top_test("top_target_throughput", "test_top_targets", seed=51, timeout=900,
              plusargs=("+target=throughput",)),
     top_test("top_target_batch", "test_top_targets", seed=52, timeout=900,
@@ -185,7 +184,8 @@ TESTS += [
                          "other TID waits for a completion, the lists swap without it"),
     top_test("top_sched_rv02", "test_top_sched", seed=83, timeout=2400,
              plusargs=("+sched=rv02",),
-             known_issue="first MPDU up to 54 cycles after the request"),
+             known_issue="deficit kept by a station whose close leaves no backlog, and "
+                         "first MPDU up to 54 cycles after the request"),
     top_test("top_sched_rv04", "test_top_sched", seed=84, timeout=1800,
              plusargs=("+sched=rv04",)),
     top_test("top_sched_rv05", "test_top_sched", seed=85, timeout=1800,
@@ -193,7 +193,12 @@ TESTS += [
              known_issue="first MPDU up to 52 cycles after the request"),
     top_test("top_sched_events", "test_top_sched", seed=86, timeout=3600,
              plusargs=("+sched=events",),
-             known_issue="NO_STATION while stations are servable"),
+             known_issue="a VO request on radio 0 is never answered at the end of the run"),
+    top_test("top_sched_events_toggle", "test_top_sched", seed=87, timeout=3600,
+             plusargs=("+sched=events_toggle",)),
+    top_test("top_sched_deficit_loss", "test_top_sched", seed=88, timeout=900,
+             plusargs=("+sched=deficit_loss",),
+             known_issue="deficit kept by a station whose close leaves no backlog"),
 ]
 
 TESTS += [

@@ -9,7 +9,9 @@ import cocotb
 from cocotb.triggers import RisingEdge, Timer
 
 from model.aud_model import RETURNED
-from model.records import AC_TIDS, BE, BK, MGMT, N_RADIO, N_STA, NO_STATION, VI, VO, mpdu_cost
+from model.records import (AC_TIDS, BE, BK, MGMT, N_RADIO, N_STA, NO_STATION, VI, VO,
+                           airtime, byte_budget, mpdu_cost)
+from tb import regs
 from tb.env import CLOCK_NS, start_env
 from tb.service import (LATENCY_MAX, Feeder, Requester, lead_holds, lead_statement, now_us,
                         reason, set_timing, station, stop_all, wait_until_us)
@@ -373,6 +375,78 @@ async def rv02_busy_from_other_radio(dut):
 
 
 # ============================================================================
+# Deficit lost by a station left without backlog
+# ============================================================================
+
+LOSS_QUANTUM = 4000
+LOSS_WEIGHT  = 4
+LOSS_CODE    = 2000
+LOSS_LENGTH  = 600
+LOSS_FIRST   = 4
+LOSS_SECOND  = 200
+
+
+@sched_test("deficit_loss")
+async def deficit_lost_when_drained(dut):
+    """A batch takes every frame of the station's only TID, then a backlog comes back.
+
+    The station is alone on ring (0, BE). Its close finds no backlogged TID of
+    the AC, so the deficit is set to zero, and when frames come back it is
+    credited once for the next round. The second batch is cut by B2, so its
+    size shows the deficit: WEIGHT x QUANTUM when the loss took place, and the
+    deficit left by the first batch when it did not.
+    """
+    env = await start_env(dut, watchdog_cycles=400000)
+    credit = LOSS_WEIGHT * LOSS_QUANTUM
+    cost = mpdu_cost(LOSS_LENGTH)
+    expected = byte_budget(credit, 640, LOSS_CODE) // cost
+    left = credit - airtime(LOSS_FIRST * cost, LOSS_CODE, 640)
+    kept = byte_budget(left, 640, LOSS_CODE) // cost
+    announce(env, "deficit_loss", [
+        f"QUANTUM {LOSS_QUANTUM}, weight {LOSS_WEIGHT}, TXOP_LIMIT 64,000, {LOSS_LENGTH}-byte"
+        f" frames at code {LOSS_CODE}: a deficit of {credit} admits {expected} MPDUs through"
+        f" B2, and the {float(left):.0f} left by a first batch of {LOSS_FIRST} would admit"
+        f" {kept}",
+        "NUM_STA 16, reset TICK_DIV, no lifetime, measured airtime equal to the estimate"])
+    await env.set_num_sta(16)
+    await env.configure_ac(BE, quantum=LOSS_QUANTUM, txop=64000)
+    sta = 3
+    await env.configure_station(sta, station(weight=LOSS_WEIGHT, max_mpdus=1024,
+                                             max_bytes=(1 << 24) - 1))
+    await env.set_rate(0, sta, LOSS_CODE)
+    await env.rate_source.wait()
+    radio = env.radios[0]
+
+    # Drain the only TID
+    for _ in range(LOSS_FIRST):
+        env.send(sta, 0, LOSS_LENGTH)
+    await env.ingress_idle()
+    await env.cycles(env.model.settle_bound() + 100)
+    _, beats, first = await radio.request_batch(BE, 64000)
+    assert first is not None and len(first.frames) == LOSS_FIRST, \
+        f"first batch {len(first.frames) if first else reason(beats)}, expected {LOSS_FIRST} MPDUs"
+    radio.complete(first, lost=set(), measured=int(first.estimate()))
+    await env.cycles(2000)
+
+    # Backlog again
+    for _ in range(LOSS_SECOND):
+        env.send(sta, 0, LOSS_LENGTH)
+    await env.ingress_idle()
+    await env.cycles(env.model.settle_bound() + 100)
+    _, beats, second = await radio.request_batch(BE, 64000)
+    size = len(second.frames) if second else None
+    env.report("deficit after a batch that left no backlog", [
+        ("second batch", f"{size} MPDUs" if second else f"reason {reason(beats)}"),
+        ("expected with the deficit lost", f"{expected} MPDUs"),
+        ("expected with the deficit kept", f"{kept} MPDUs"),
+    ])
+    assert size == expected, f"second batch of {size} MPDUs, expected {expected} from a lost" \
+                             f" deficit ({kept} would mean the deficit was kept)"
+    radio.complete(second, lost=set(), measured=int(second.estimate()))
+    await finish(env)
+
+
+# ============================================================================
 # RV-04: enqueue behind a batch that takes every frame it saw
 # ============================================================================
 
@@ -562,6 +636,44 @@ async def complete_later(env, radio, batch):
 # Event stress
 # ============================================================================
 
+QUIET_ANSWER = 20000   # cycles allowed for a request at quiescence
+
+
+async def ask_every_ring(env):
+    """One request on every ring, each answer awaited for at most QUIET_ANSWER cycles."""
+    answers = []
+    for radio in env.radios:
+        for ac in (BK, BE, VI, VO):
+            task = cocotb.start_soon(radio.request(ac, 60000))
+            start = env.cycle
+            while not task.done():
+                assert env.cycle - start < QUIET_ANSWER, \
+                    f"radio {radio.index} AC {ac}: request at quiescence not answered within" \
+                    f" {QUIET_ANSWER} cycles, answers so far {answers}"
+                await env.wait_cycles(100)
+            request_cycle, beats, batch = task.result()
+            answers.append((radio.index, ac, batch.sta if batch else f"reason {reason(beats)}"))
+            if batch is not None:
+                radio.complete(batch, lost=set())
+    return answers
+
+
+async def stop_requesters(env, requesters):
+    """Stop the request loops, failing with the radio named when a request stays unanswered."""
+    for requester in requesters:
+        requester.running = False
+    start = env.cycle
+    for requester in requesters:
+        while requester.task is not None and not requester.task.done():
+            last = requester.answers[-1][0] if requester.answers else None
+            radio = requester.radio
+            state = (f"AC {int(radio.req_data.value) >> 18 & 3}, handshake"
+                     f" {'waiting' if int(radio.req_valid.value) else 'done'}")
+            assert env.cycle - start < QUIET_ANSWER, \
+                f"radio {radio.index}: request not answered {env.cycle - start} cycles after" \
+                f" the end of the run ({state}), last answered request at cycle {last}"
+            await env.wait_cycles(100)
+
 STRESS_TICK_DIV = 16
 STRESS_CYCLES   = 80000
 STRESS_RELEASE  = 1500000  # cycles for the sweep to release 40,000 expired frames
@@ -632,7 +744,7 @@ async def event_stress(dut):
         await env.wait_cycles(5000)
     for task in tasks:
         task.cancel()
-    await stop_all(requesters)
+    await stop_requesters(env, requesters)
     feeder.stop()
 
     # Quiescence: data frames of the sleepers expire, management frames stay
@@ -648,13 +760,7 @@ async def event_stress(dut):
     await env.check_tim()
 
     # Every ring once: the model judges NO_STATION, and a batch for a sleeper fails it
-    answers = []
-    for radio in env.radios:
-        for ac in (BK, BE, VI, VO):
-            request_cycle, beats, batch = await radio.request(ac, 60000)
-            answers.append((radio.index, ac, batch.sta if batch else f"reason {reason(beats)}"))
-            if batch is not None:
-                radio.complete(batch, lost=set())
+    answers = await ask_every_ring(env)
     await env.wait_cycles(2000)
     env.model._judge_no_station(final=True)
     env.report("event stress", [(f"radio {requester.radio.index}", requester.summary())
@@ -662,5 +768,134 @@ async def event_stress(dut):
         ("rings at quiescence (radio, AC, answer)", answers),
     ])
     for sta in STRESS_SLEEPERS + STRESS_TWT:
+        await env.configure_station(sta, replace(cfgs[sta], sleep=False, twt_duration=0))
+    await finish(env, acs=(BK, BE, VI, VO))
+
+
+# ============================================================================
+# Event stress with TIM bits set and cleared
+# ============================================================================
+
+TOGGLE_TICK_DIV = 4
+TOGGLE_CYCLES   = 80000
+TOGGLE_RELEASE  = 1500000
+TOGGLE_SLEEPERS = list(range(0, 512))
+TOGGLE_AWAKE    = list(range(512, 576))
+TOGGLE_TWT      = list(range(576, N_STA))
+
+
+@sched_test("events_toggle")
+async def event_stress_toggle(dut):
+    """Sleeping stations whose backlog comes and goes, under TWT periods on 960 stations.
+
+    Stations 0 to 511 sleep on all three radios with BK data frames only, so
+    each frame the aging sweep releases can clear a TIM bit. One frame goes to
+    a sleeper every cycle, to one with no frame queued whenever there is such
+    a station, so that TIM bits are set and cleared throughout. Stations 0 to
+    511 and 576 to 1,023 have TWT periods of 400 us every 1,000 us. Stations
+    512 to 575 are put to sleep and woken 64 at a time. The radios ask on
+    every AC. At quiescence the TIM bitmaps are read and every ring is asked
+    once.
+    """
+    env = await start_env(dut, watchdog_cycles=3000000)
+    announce(env, "event_stress_toggle", [
+        f"TICK_DIV {TOGGLE_TICK_DIV}: a time unit is 4,096 cycles, so a BK frame expires"
+        f" within 8,192 cycles and the aging sweep pass decides when its TIM bit clears",
+        "BK lifetime 1, NUM_STA 1,024, no lifetime on the other ACs",
+        "stations 512 to 575 have no TWT period, so the model can judge NO_STATION answers"])
+    await env.set_tick_div(TOGGLE_TICK_DIV)
+    await env.configure_ac(BK, lifetime=1)
+    now = await now_us(env)
+    cfgs = {}
+
+    def period(sta):
+        return dict(twt_start=now + 500 + sta % 10 * 100, twt_duration=400, twt_interval=1000)
+
+    for sta in TOGGLE_SLEEPERS:
+        cfgs[sta] = await env.configure_station(sta, station(radios=0b111, sleep=True,
+                                                             **period(sta)))
+    for sta in TOGGLE_AWAKE:
+        cfgs[sta] = await env.configure_station(sta, station(radios=0b111, max_mpdus=8))
+    for sta in TOGGLE_TWT:
+        cfgs[sta] = await env.configure_station(sta, station(radios=0b111, max_mpdus=8,
+                                                             **period(sta)))
+
+    def sleeper_empty(sta):
+        return not any(env.model.queue(sta, tid).backlogged() for tid in AC_TIDS[BK])
+
+    # Look a few sleepers ahead for an empty one, which keeps the search short
+    async def sleeper_traffic():
+        position = 0
+        for index in range(TOGGLE_CYCLES // 2):
+            chosen = TOGGLE_SLEEPERS[position % len(TOGGLE_SLEEPERS)]
+            for step in range(32):
+                sta = TOGGLE_SLEEPERS[(position + step) % len(TOGGLE_SLEEPERS)]
+                if sleeper_empty(sta):
+                    chosen = sta
+                    break
+            position = TOGGLE_SLEEPERS.index(chosen) + 1
+            env.send(chosen, AC_TIDS[BK][index % 2], 100)
+            await Timer(CLOCK_NS, unit="ns")
+
+    async def mass_commits():
+        asleep = False
+        while True:
+            await env.wait_cycles(6000)
+            asleep = not asleep
+            for sta in TOGGLE_AWAKE:
+                cfgs[sta] = await env.configure_station(sta, replace(cfgs[sta], sleep=asleep))
+
+    async def tim_clears():
+        """Count TIM bits of radio 0 seen set and later clear, one word per read."""
+        seen, cleared, word = [0] * 16, 0, 0
+        while True:
+            value = await env.read(regs.tim_address(0, word))
+            cleared += bin(seen[word] & ~value).count("1")
+            seen[word] = value
+            word = (word + 1) % 16
+            counts["TIM bits seen clearing"] = cleared
+            await env.wait_cycles(200)
+
+    counts = Counter()
+    awake_levels = {(sta, tid): 3 for sta in TOGGLE_AWAKE + TOGGLE_TWT[::8]
+                    for tid in (0, 4, 6)}
+    feeder = Feeder(env, awake_levels, length=200, period=400).start()
+    tasks = [cocotb.start_soon(sleeper_traffic()), cocotb.start_soon(mass_commits()),
+             cocotb.start_soon(tim_clears())]
+    requesters = [Requester(env, radio, (BK, BE, VI, VO), gap=20, delay=(10, 80)).start()
+                  for radio in range(N_RADIO)]
+    start = env.cycle
+    while env.cycle - start < TOGGLE_CYCLES:
+        await env.wait_cycles(5000)
+    for task in tasks:
+        task.cancel()
+    await stop_requesters(env, requesters)
+    feeder.stop()
+
+    # Quiescence: every data frame of the sleepers expires, so their TIM bits clear
+    sleeper_data = [frame for frame in env.model.frames.values()
+                    if frame.desc.sta in TOGGLE_SLEEPERS]
+    limit = env.cycle + TOGGLE_RELEASE
+    while any(frame.state != RETURNED for frame in sleeper_data):
+        assert env.cycle < limit, "sleeping stations' data frames not released by the sweep"
+        await env.wait_cycles(5000)
+    for sta in TOGGLE_AWAKE:
+        cfgs[sta] = await env.configure_station(sta, replace(cfgs[sta], sleep=False))
+    await env.wait_cycles(2 * env.model.settle_bound() + 2000)
+    await env.check_tim()
+
+    # Every ring once
+    answers = await ask_every_ring(env)
+    await env.wait_cycles(2000)
+    env.model._judge_no_station(final=True)
+    env.report("event stress with TIM clears", [(f"radio {requester.radio.index}",
+                                                 requester.summary())
+                                                for requester in requesters] + [
+        ("sleeper frames", len(sleeper_data)),
+        ("TIM bits of words 0 to 15 seen clearing on radio 0", counts["TIM bits seen clearing"]),
+        ("rings at quiescence (radio, AC, answer)", answers),
+    ])
+    assert counts["TIM bits seen clearing"] > 0, "no TIM bit of a sleeper was seen to clear"
+    for sta in TOGGLE_SLEEPERS + TOGGLE_TWT:
         await env.configure_station(sta, replace(cfgs[sta], sleep=False, twt_duration=0))
     await finish(env, acs=(BK, BE, VI, VO))
