@@ -46,6 +46,9 @@ lint:
 # Simulation
 # ============================================================================
 
+# The runners of test, coverage, mutants and formal take their slots from the
+# jobserver of make, so that make -j8 with several of these targets runs at
+# most eight jobs in all. JOBS caps each target on its own.
 test:
 	$(PYTHON) dv/run_tests.py -j $(JOBS) --out $(BUILD)/sim
 
@@ -145,14 +148,14 @@ model:
 	model/run
 
 mutants:
-	$(PYTHON) dv/mutants/run.py -j $(JOBS)
+	$(PYTHON) dv/mutants/run.py -j $(JOBS) --out $(BUILD)/mutants
 
 # ============================================================================
 # Formal proofs
 # ============================================================================
 
 formal:
-	formal/run
+	FORMAL_BUILD=$(abspath $(BUILD))/formal formal/run
 
 clean:
 	rm -rf $(BUILD)

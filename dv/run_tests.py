@@ -13,14 +13,15 @@ import subprocess
 import sys
 import time
 import xml.etree.ElementTree as ElementTree
-from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 DV = Path(__file__).resolve().parent
 sys.path.insert(0, str(DV))
+from jobserver import Queue, Slots  # noqa: E402
 from testlist import TESTS  # noqa: E402
 
 SIM_DRIVER = os.environ.get("SIM_DRIVER", str(DV.parent / "tools" / "sim"))
+TEST_TIMES = DV / "test_times.json"
 
 
 def build_key(test):
@@ -95,6 +96,19 @@ def run(group_dir, test, args):
 
 
 # ============================================================================
+# Scheduling
+# ============================================================================
+
+
+def load_costs(durations_file):
+    """Seconds of each test and build, from the last run here or else the committed table."""
+    costs = json.loads(TEST_TIMES.read_text()) if TEST_TIMES.exists() else {}
+    if durations_file.exists():
+        costs.update(json.loads(durations_file.read_text()))
+    return costs
+
+
+# ============================================================================
 # Main
 # ============================================================================
 
@@ -135,18 +149,38 @@ def main():
         digest = hashlib.sha1(repr(key).encode()).hexdigest()[:6]
         group_dirs[key] = out / f"{members[0].name}-{digest}"
 
-    # Longest tests start first, by the last run's times where known
+    # Costliest first, where the cost of a build includes its longest test
     out.mkdir(parents=True, exist_ok=True)
     durations_file = out / "durations.json"
-    durations = json.loads(durations_file.read_text()) if durations_file.exists() else {}
+    costs = load_costs(durations_file)
 
-    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        build_errors = dict(zip(groups, pool.map(
-            lambda key: build(group_dirs[key], groups[key][0], args), groups)))
-        runnable = sorted((test for test in selected if build_errors[build_key(test)] is None),
-                          key=lambda test: -durations.get(test.name, test.timeout))
-        outcomes = dict(zip((test.name for test in runnable), pool.map(
-            lambda test: run(group_dirs[build_key(test)], test, args), runnable)))
+    def cost(test):
+        return costs.get(test.name, test.timeout)
+
+    build_errors = {}
+    outcomes = {}
+    build_times = {}
+    queue = Queue(Slots(args.jobs))
+
+    def run_job(test):
+        def job():
+            outcomes[test.name] = run(group_dirs[build_key(test)], test, args)
+        return job
+
+    def build_job(key):
+        def job():
+            start = time.monotonic()
+            build_errors[key] = build(group_dirs[key], groups[key][0], args)
+            build_times[f"build:{group_dirs[key].name}"] = round(time.monotonic() - start, 1)
+            if build_errors[key] is None:
+                for test in groups[key]:
+                    queue.add(cost(test), run_job(test))
+        return job
+
+    for key, members in groups.items():
+        longest = max(cost(test) for test in members)
+        queue.add(costs.get(f"build:{group_dirs[key].name}", 0) + longest, build_job(key))
+    queue.run()
 
     counts = {"pass": 0, "fail": 0, "known_pass": 0, "known_fail": 0}
     statuses = {}
@@ -162,8 +196,10 @@ def main():
         if not passed:
             print(f"      {group_dirs[build_key(test)] / test.name}")
 
+    durations = json.loads(durations_file.read_text()) if durations_file.exists() else {}
     durations.update({name: round(outcome[2], 1) for name, outcome in outcomes.items()})
-    durations_file.write_text(json.dumps(durations, indent=2))
+    durations.update(build_times)
+    durations_file.write_text(json.dumps(durations, indent=2, sort_keys=True))
     if args.report:
         args.report.write_text(json.dumps(statuses, indent=2))
     print(f"known issues: {counts['known_fail']} failed, {counts['known_pass']} passed")

@@ -10,12 +10,13 @@ import os
 import shutil
 import subprocess
 import sys
-from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[1]
 TABLE = HERE / "table.csv"
+sys.path.insert(0, str(ROOT / "dv"))
+from jobserver import Queue, Slots  # noqa: E402
 
 
 def apply(row, tree):
@@ -81,8 +82,20 @@ def main():
         print("no mutants selected", file=sys.stderr)
         return 1
 
-    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        results = list(pool.map(lambda row: run_one(row, args.out.resolve()), rows))
+    # Rows of the longest tests first
+    times = ROOT / "dv" / "test_times.json"
+    costs = json.loads(times.read_text()) if times.exists() else {}
+    results = [None] * len(rows)
+    queue = Queue(Slots(args.jobs))
+
+    def job(index):
+        def run():
+            results[index] = run_one(rows[index], args.out.resolve())
+        return run
+
+    for index, row in enumerate(rows):
+        queue.add(costs.get(row["test"], 0), job(index))
+    queue.run()
 
     counts = {"killed": 0, "survived": 0, "waived": 0, "invalid": 0}
     for row, (status, note) in zip(rows, results):

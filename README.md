@@ -65,7 +65,12 @@ The layout flow is described in `syn/README.rst`. Software uses
 ## Build and test
 
 The test command is `make test`. `.ci/run` installs what the checks need and
-runs six targets, listed below.
+runs six targets, listed below, side by side with one make job per core. The
+test runner, the mutant runner and the proof script take their slots from
+make's jobserver, so the targets share the cores, and each target still
+reports and fails on its own. Within a target the costliest jobs start first,
+by the times of the last run in the build folder or else by
+`dv/test_times.json`.
 
 | Target | Check |
 | --- | --- |
