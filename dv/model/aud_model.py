@@ -293,7 +293,7 @@ class Model:
         self.log = log
         self.keep_going = keep_going
         self.errors = []
-        self.completion_taken = None   # (radio, index) -> completion accepted by the block
+        self.completion_count = None   # radio -> completions the block has accepted, mod 2^16
         self.reset(0)
 
     def reset(self, cycle):
@@ -997,12 +997,13 @@ class Model:
         found = set()
         num_sta = min(self.num_sta.during(first, cycle))
         us_lo, us_hi = self.us_range(first)[0], self.us_range(cycle)[1]
+        taken = self._taken_reader()
         for (sta, tid), queue in list(self.queues.items()):
             if TID_TO_AC[tid] != ac or sta >= num_sta or sta in self.deletes:
                 continue
             if queue.inflight is not None or queue.busy_until >= first:
                 continue
-            if not self._completion_walked(queue, cycle, first):
+            if not self._completion_walked(queue, cycle, first, taken):
                 continue
             if any(header >= first for _, header, _, _ in queue.takes[-4:]):
                 continue
@@ -1043,7 +1044,23 @@ class Model:
                 found.discard((sta, tid))
         return found
 
-    def _completion_walked(self, queue, cycle, first):
+    def _taken_reader(self):
+        """Whether the block has accepted a completion, as (radio, index) -> bool.
+
+        Each radio's count is read once and kept, so the reader serves one
+        call of the model only, while simulated time stands still.
+        """
+        if self.completion_count is None:
+            return None
+        counts = {}
+
+        def taken(radio, index):
+            if radio not in counts:
+                counts[radio] = self.completion_count(radio)
+            return (counts[radio] - index) % 65536 < 32768
+        return taken
+
+    def _completion_walked(self, queue, cycle, first, taken):
         """Whether the last completion of a queue was accepted well before the settle bound.
 
         Completions wait in the radio's stream behind others for far longer
@@ -1052,11 +1069,11 @@ class Model:
         first seen.
         """
         index = getattr(queue, "completion_index", None)
-        if index is None or self.completion_taken is None:
+        if index is None or taken is None:
             return True
         seen = getattr(queue, "accepted_seen", None)
         if seen is None or seen[0] != index:
-            if not self.completion_taken(*index):
+            if not taken(*index):
                 return False
             seen = (index, cycle)
             queue.accepted_seen = seen
@@ -1203,11 +1220,12 @@ class Model:
 
     def _note_accepted(self, cycle):
         """Date the acceptance of open completions no earlier than the cycle it is first seen."""
+        taken = self._taken_reader()
         for entry in self.open_completions:
             batch = entry[0]
             if entry[3] is not None or batch.ba_index is None:
                 continue
-            if self.completion_taken is None or self.completion_taken(batch.radio, batch.ba_index):
+            if taken is None or taken(batch.radio, batch.ba_index):
                 entry[3] = max(cycle, entry[2])
         self.open_completions = deque(
             entry for entry in self.open_completions if entry[3] is None or

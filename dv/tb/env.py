@@ -67,7 +67,7 @@ class Env:
                                              byte_lanes=1, **reset)
         self.apb = ApbMaster(Apb4Bus.from_prefix(dut, "apb"), dut.clk)
         self.radios = [Radio(self, index) for index in range(N_RADIO)]
-        self.model.completion_taken = lambda radio, index: self.radios[radio].taken(index)
+        self.model.completion_count = lambda radio: int(self.radios[radio].ba_count.value)
         quiet("cocotb.tb_aud_top", "cocotb.apb_host.apb", "cocotb.apb_host")
         for name in ("ing", "ingmon", "egr", "rate", "ratemon"):
             quiet(f"cocotb.tb_aud_top.{name}")
