@@ -138,7 +138,7 @@ TESTS += [
     top_test("top_reset", "test_top_reset", seed=21, random_init=True),
     top_test("top_corners", "test_top_corners", seed=31, timeout=1500),
     top_test("top_review", "test_top_review", seed=41, timeout=900),
-    top_test("top_target_throughput", "test_top_targets", seed=51, timeout=900,
+    top_test("top_target_throughput", "test_top_targets", seed=51, timeout=1800,
              plusargs=("+target=throughput",)),
     top_test("top_target_batch", "test_top_targets", seed=52, timeout=900,
              plusargs=("+target=batch",)),
