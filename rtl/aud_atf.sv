@@ -53,7 +53,6 @@ module aud_atf
 );
 
   localparam int N_SET = 6;
-  localparam int BACK_DEPTH = 4;
   localparam int SIDE_DEPTH = 8;  // TIM and post records
   localparam int SIDE_W = $clog2(SIDE_DEPTH + 1);
   localparam int REFRESH_W = 7;
@@ -101,11 +100,6 @@ module aud_atf
   logic                                 close_pop;
   logic      [          1:0]            close_count_unused;
   logic                                 corr_empty;
-  logic                                 back_full;
-  logic                                 back_empty;
-  logic                                 back_pop;
-  logic      [    STA_W-1:0]            back_sta;
-  logic      [          2:0]            back_count;
   logic                                 corr_full;
   def_upd_t                             corr_head;
   logic                                 corr_pop;
@@ -134,7 +128,6 @@ module aud_atf
   job_t                                 job4_r;
   logic                                 job5_valid_r;
   logic      [    STA_W-1:0]            job5_sta_r;
-  job_kind_e                            job5_kind_r;
   sched_t                               sched_rd;
   qmirror_t  [    N_TID-1:0]            mirror_rd;
   logic      [    N_TID-1:0]            busy_rd;
@@ -466,36 +459,18 @@ module aud_atf
   assign o_close_ready = !close_full;
   assign o_corr_ready  = !corr_full;
 
-  // A closed station is placed again by a job of its own, well ahead of the
-  // pending scan, because its ring does not swap lists until then.
-  aud_fifo #(
-      .DEPTH(BACK_DEPTH),
-      .WIDTH(STA_W)
-  ) u_back_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (job5_valid_r && job5_kind_r == JOB_CLOSE),
-      .i_data (job5_sta_r),
-      .o_full (back_full),
-      .i_pop  (back_pop),
-      .o_data (back_sta),
-      .o_empty(back_empty),
-      .o_count(back_count)
-  );
-
   // Every job leaves at most one record in each side queue
   assign room = 32'(tim_count) + 3 <= SIDE_DEPTH && 32'(post_count) + 3 <= SIDE_DEPTH;
 
-  // Pending stations get at least every second issue slot. Closed stations
-  // and front refills go first among the others, because a ring presents
-  // nothing without them.
+  // Pending stations get at least every second issue slot. Closes and front
+  // refills go first among the others, because a ring presents nothing
+  // without them. A close places its station in its own job.
   always_comb begin
     logic                   open;
     logic                   load_ok;
     logic                   close_ok;
     logic                   corr_ok;
     logic                   scan_ok;
-    logic                   back_ok;
     logic [     RING_W-1:0] close_ring;
     logic [     RING_W-1:0] corr_ring;
     logic [(1<<RING_W)-1:0] held;
@@ -518,9 +493,7 @@ module aud_atf
     for (int x = 0; x < N_RING; x++) begin
       if (load_ring == RING_W'(x)) load_pick = load_sta[x];
     end
-    back_ok = !back_empty && !(job2_r.valid && job2_r.sta == back_sta);
-    close_ok = !close_empty && !held[close_ring] && 32'(back_count) + 3 <= BACK_DEPTH &&
-        !(job2_r.valid && job2_r.sta == close_head.sta);
+    close_ok = !close_empty && !held[close_ring] && !(job2_r.valid && job2_r.sta == close_head.sta);
     corr_ok = !corr_empty && !(job2_r.valid && job2_r.sta == corr_head.sta);
     scan_ok = scan_valid && !(job2_r.valid && job2_r.sta == scan_sta);
 
@@ -529,20 +502,11 @@ module aud_atf
     close_pop = 1'b0;
     corr_pop = 1'b0;
     scan_pop = 1'b0;
-    back_pop = 1'b0;
     if (open) begin
-      if (scan_ok && (turn_r || !(back_ok || load_ok || close_ok || corr_ok))) begin
+      if (scan_ok && (turn_r || !(load_ok || close_ok || corr_ok))) begin
         job0.valid = 1'b1;
         job0.sta   = scan_sta;
         scan_pop   = 1'b1;
-      end else if (back_ok) begin
-        job0.valid = 1'b1;
-        job0.sta   = back_sta;
-        back_pop   = 1'b1;
-      end else if (load_ok) begin
-        job0.valid            = 1'b1;
-        job0.sta              = load_pick;
-        load_issue[load_ring] = 1'b1;
       end else if (close_ok) begin
         job0.valid = 1'b1;
         job0.sta   = close_head.sta;
@@ -550,6 +514,10 @@ module aud_atf
         job0.ring  = close_ring;
         job0.delta = close_head.delta;
         close_pop  = 1'b1;
+      end else if (load_ok) begin
+        job0.valid            = 1'b1;
+        job0.sta              = load_pick;
+        load_issue[load_ring] = 1'b1;
       end else if (corr_ok) begin
         job0.valid = 1'b1;
         job0.sta   = corr_head.sta;
@@ -753,7 +721,6 @@ module aud_atf
 
   always_ff @(posedge i_clk) begin
     job5_sta_r    <= job4_r.sta;
-    job5_kind_r   <= job4_r.kind;
     tim_new5_r    <= tim_new4_r;
     tim_change5_r <= tim_new4_r ^ tim_old;
     post5_r       <= post4_r;
@@ -863,10 +830,6 @@ module aud_atf
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  a_back_room :
-  assert property (@(posedge i_clk) !i_rst_n || (!(job5_valid_r && job5_kind_r == JOB_CLOSE) || !back_full))
-  else $error("aud_atf: closed-station queue overflow");
-
   a_side_room :
   assert property (@(posedge i_clk) !i_rst_n || (!(tim_push && tim_full) && !(post_push && post_full)))
   else $error("aud_atf: TIM or post queue overflow");

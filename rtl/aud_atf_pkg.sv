@@ -82,7 +82,6 @@ package aud_atf_pkg;
     ring_state_e        state;
     logic [ROUND_W-1:0] round;    // round of the last credit
     logic               toggle;   // present the second TID next
-    logic               back;     // closed, not yet placed again
     logic [DEF_W-1:0]   deficit;
   } entry_t;
 
@@ -131,14 +130,17 @@ package aud_atf_pkg;
     logic [AIR_W-1:0] bound;    // credit + txop
   } job_ac_t;
 
-  // Deficit sums and round matches of one ring entry, stage 4
+  // Deficit sums and round matches of one ring entry, stage 4. The base is
+  // the stored deficit, with the delta added for a close, which places its
+  // station in the same job.
   typedef struct packed {
-    logic [DEF_W-1:0] once;           // deficit + credit
-    logic [DEF_W-1:0] twice;          // deficit + 2 x credit
+    logic [DEF_W-1:0] once;           // base + credit
+    logic [DEF_W-1:0] twice;          // base + 2 x credit
     logic [SUM_W-1:0] sum;            // deficit + delta
     logic             above_txop;
     logic             positive;
     logic             once_positive;
+    logic             floor;          // base below the negative bound
     logic [2:0]       round_eq;       // credited for R, R + 1, R + 2
   } sums_t;
 

@@ -140,6 +140,14 @@ module aud_atf_ring
   entry_t                              stored_entry;
   logic                                remove_hit;
   logic      [  SUM_W-1:0]             bound5_r;
+  logic      [  DEF_W-1:0]             floor_once5_r;
+  logic      [  DEF_W-1:0]             floor_twice5_r;
+  logic                                close_here;
+  logic      [  DEF_W-1:0]             close_delta;
+  logic                                closing;
+  entry_t                              placed_entry;
+  logic      [  DEF_W-1:0]             once;
+  logic      [  DEF_W-1:0]             twice;
   logic      [ROUND_W-1:0]             round_seen5_r;
   logic      [  TID_W-1:0]             tid5_r;
   head_t                               head5_r;
@@ -280,20 +288,28 @@ module aud_atf_ring
 
   function automatic sums_t entry_sums(
       input logic [DEF_W-1:0] stored, input logic [ROUND_W-1:0] round,
-      input logic [AIR_W-1:0] credit, input logic [AIR_W-1:0] txop, input logic [DEF_W-1:0] delta,
+      input logic [AIR_W-1:0] credit, input logic [AIR_W-1:0] txop, input logic [AIR_W-1:0] bound,
+      input logic [DEF_W-1:0] delta, input logic [DEF_W-1:0] shift,
       input logic [2:0][ROUND_W-1:0] rounds);
     logic signed [SUM_W-1:0] deficit;
+    logic signed [SUM_W-1:0] base;
     sums_t                   sums;
     deficit            = SUM_W'($signed(stored));
-    sums.once          = DEF_W'(deficit + SUM_W'(credit));
-    sums.twice         = DEF_W'(deficit + SUM_W'({credit, 1'b0}));
+    base               = deficit + SUM_W'($signed(shift));
+    sums.once          = DEF_W'(base + SUM_W'(credit));
+    sums.twice         = DEF_W'(base + SUM_W'({credit, 1'b0}));
     sums.sum           = deficit + SUM_W'($signed(delta));
-    sums.above_txop    = deficit > $signed(SUM_W'(txop));
-    sums.positive      = deficit > 0;
-    sums.once_positive = deficit + $signed(SUM_W'(credit)) > 0;
+    sums.above_txop    = base > $signed(SUM_W'(txop));
+    sums.positive      = base > 0;
+    sums.once_positive = base + $signed(SUM_W'(credit)) > 0;
+    sums.floor         = base < -$signed(SUM_W'(bound));
     sums.round_eq      = {round == rounds[2], round == rounds[1], round == rounds[0]};
     return sums;
   endfunction
+
+  // A close on this ring adds its delta ahead of the placement sums
+  assign close_here  = i_job.kind == JOB_CLOSE && i_job.ring == ring_of(RADIO_W'(RADIO), AC_W'(AC));
+  assign close_delta = close_here ? i_job.delta : '0;
 
   always_comb begin
     sums_stored = entry_sums(
@@ -301,7 +317,9 @@ module aud_atf_ring
       stored_entry.round,
       i_job_ac.credit,
       i_job_ac.txop,
+      i_job_ac.bound,
       i_job.delta,
+      close_delta,
       {
         round2_r, round1_r, round_r
       }
@@ -311,7 +329,9 @@ module aud_atf_ring
       remove_entry.round,
       i_job_ac.credit,
       i_job_ac.txop,
+      i_job_ac.bound,
       i_job.delta,
+      close_delta,
       {
         round2_r, round1_r, round_r
       }
@@ -322,18 +342,20 @@ module aud_atf_ring
     logic second;
     second = i_job_ac.qualify[1] && (!i_job_ac.qualify[0] || view_entry.toggle);
 
-    sta5_r        <= i_job.sta;
-    kind5_r       <= i_job.kind;
-    special5_r    <= i_job.kind != JOB_EVAL && i_job.ring == ring_of(RADIO_W'(RADIO), AC_W'(AC));
-    gone5_r       <= i_job_ac.gone;
-    entry5_r      <= view_entry;
-    next5_r       <= view_next;
-    prev5_r       <= view_prev;
-    sums5_r       <= remove_hit ? sums_remove : sums_stored;
-    bound5_r      <= SUM_W'(i_job_ac.bound);
-    round_seen5_r <= round_r;
-    tid5_r        <= ac_tid(AC_W'(AC), second);
-    head5_r       <= i_job_ac.head[second];
+    sta5_r         <= i_job.sta;
+    kind5_r        <= i_job.kind;
+    special5_r     <= i_job.kind != JOB_EVAL && i_job.ring == ring_of(RADIO_W'(RADIO), AC_W'(AC));
+    gone5_r        <= i_job_ac.gone;
+    entry5_r       <= view_entry;
+    next5_r        <= view_next;
+    prev5_r        <= view_prev;
+    sums5_r        <= remove_hit ? sums_remove : sums_stored;
+    bound5_r       <= SUM_W'(i_job_ac.bound);
+    floor_once5_r  <= DEF_W'(-$signed(SUM_W'(i_job_ac.txop)));
+    floor_twice5_r <= DEF_W'(SUM_W'(i_job_ac.credit) - SUM_W'(i_job_ac.txop));
+    round_seen5_r  <= round_r;
+    tid5_r         <= ac_tid(AC_W'(AC), second);
+    head5_r        <= i_job_ac.head[second];
   end
 
   always_ff @(posedge i_clk) begin
@@ -370,21 +392,30 @@ module aud_atf_ring
     take_pending = (take_r && take_sta_r == sta5_r) ||
         (i_take_valid && (i_take_slot ? second_r : head_r[cur_r]) == sta5_r);
     taken = entry5_r.state == ST_TAKEN || take_pending;
+
+    // A close of a taken station applies its delta and then places the
+    // station like an evaluation of one that is out. A floored base gives
+    // the sums of the negative bound.
+    closing = special5_r && kind5_r == JOB_CLOSE && entry5_r.state == ST_TAKEN;
+    placed_entry = entry5_r;
+    if (closing) begin
+      placed_entry.state   = ST_OUT;
+      placed_entry.deficit = clamped;
+    end
+    once  = sums5_r.floor ? floor_once5_r : sums5_r.once;
+    twice = sums5_r.floor ? floor_twice5_r : sums5_r.twice;
+
     link = 1'b0;
     unlink = 1'b0;
     stay = 1'b0;
     bank = entry5_r.state[0];
-    new_entry = entry5_r;
+    new_entry = placed_entry;
 
     // A close for a station not taken changes its deficit only, so that the
     // swap hold cannot be left counting a station that never returns
-    if (special5_r && kind5_r == JOB_CLOSE && entry5_r.state == ST_TAKEN) begin
-      new_entry.state   = ST_OUT;
+    if (special5_r && !closing) begin
       new_entry.deficit = clamped;
-      new_entry.back    = 1'b1;
-    end else if (special5_r) begin
-      new_entry.deficit = clamped;
-    end else if (taken) begin
+    end else if (taken && !closing) begin
       new_entry = entry5_r;
     end else if (entry5_r.state[1] && !i_serv) begin
       unlink          = 1'b1;
@@ -399,16 +430,16 @@ module aud_atf_ring
       end else if (credited_now) begin
         bank = sums5_r.positive ? cur_r : !cur_r;
         if (!sums5_r.positive) begin
-          new_entry.deficit = sums5_r.once;
+          new_entry.deficit = once;
           new_entry.round   = round1_r;
         end
       end else if (sums5_r.once_positive) begin
         bank              = cur_r;
-        new_entry.deficit = sums5_r.above_txop ? DEF_W'(bound5_r) : sums5_r.once;
+        new_entry.deficit = sums5_r.above_txop ? DEF_W'(bound5_r) : once;
         new_entry.round   = round_r;
       end else begin
         bank              = !cur_r;
-        new_entry.deficit = sums5_r.twice;
+        new_entry.deficit = twice;
         new_entry.round   = round1_r;
       end
       new_entry.state = bank ? ST_LIST1 : ST_LIST0;
@@ -417,8 +448,6 @@ module aud_atf_ring
       // round counter never wraps onto them.
       new_entry.round = older_r;
     end
-
-    if (!special5_r) new_entry.back = 1'b0;
   end
 
   // ==========================================================================
@@ -576,7 +605,7 @@ module aud_atf_ring
 
         // A first station for the next round while both lists are empty
         // swaps the lists at once and is presented in the next cycle.
-        if (bank != cur_r && held_r == STAN_W'(entry5_r.back) && count_r[0] == '0 && count_r[1] == '0) begin
+        if (bank != cur_r && held_r == STAN_W'(closing) && count_r[0] == '0 && count_r[1] == '0) begin
           early_swap         = 1'b1;
           cur_nxt            = bank;
           known_nxt          = KNOWN_W'(1);
@@ -683,7 +712,7 @@ module aud_atf_ring
       take_sta_r <= take_sta_nxt;
       if (!valid5_r && remove_take && remove_valid) begin
         held_r <= held_r + 1'b1;
-      end else if (valid5_r && !special5_r && entry5_r.back) begin
+      end else if (valid5_r && closing) begin
         held_r <= held_r - 1'b1;
       end
       if (swap || early_swap) begin
