@@ -38,6 +38,11 @@ module aud_atf_ring
     input  logic               i_take_slot,
     output logic               o_take_hold,
 
+    // Takes on the rings of this AC on the other radios
+    input logic [N_RADIO-1:0]            i_other_valid,
+    input logic [N_RADIO-1:0][STA_W-1:0] i_other_sta,
+    input logic [N_RADIO-1:0][TID_W-1:0] i_other_tid,
+
     // Front refill and failed candidates
     output logic             o_load_valid,
     output logic [STA_W-1:0] o_load_sta,
@@ -451,17 +456,31 @@ module aud_atf_ring
   end
 
   // ==========================================================================
-  // Lead-time check of the front
+  // Front withdrawal
   // ==========================================================================
 
+  // A front station-TID that another radio has just taken is withdrawn like
+  // one that fails the lead-time test, because its open here would fail on
+  // busy. The removal keeps its deficit and round, and the pending scan
+  // places it again.
   always_comb begin
     for (int j = 0; j < 2; j++) begin
-      logic [US_W-1:0] past_end;
-      logic [TS_W-1:0] age;
+      logic [US_W-1:0]  past_end;
+      logic [TS_W-1:0]  age;
+      logic [STA_W-1:0] sta;
+      logic             taken_elsewhere;
       past_end = i_now_us - front_r[j].end_lead;
-      age = i_tu_lead - front_r[j].head.ts;
-      fail[j]  = loaded_r[j] && ((front_r[j].twt_on && !past_end[US_W-1]) ||
-          (!front_r[j].head.lossless && i_lifetime != '0 && age > TS_W'(i_lifetime)));
+      age      = i_tu_lead - front_r[j].head.ts;
+      sta      = j == 0 ? head_r[cur_r] : second_r;
+      taken_elsewhere = 1'b0;
+      for (int q = 0; q < N_RADIO; q++) begin
+        if (i_other_valid[q] && i_other_sta[q] == sta && i_other_tid[q] == front_r[j].tid) begin
+          taken_elsewhere = 1'b1;
+        end
+      end
+      fail[j] = loaded_r[j] && ((front_r[j].twt_on && !past_end[US_W-1]) ||
+          (!front_r[j].head.lossless && i_lifetime != '0 && age > TS_W'(i_lifetime)) ||
+          taken_elsewhere);
     end
   end
 
