@@ -73,6 +73,10 @@ module aud_atf_ring
   logic      [KNOWN_W-1:0]             known_r;
   front_t    [        1:0]             front_r;
   logic      [        1:0]             loaded_r;
+  front_t                              next_front_r;   // head of the next list
+  logic                                next_loaded_r;
+  logic      [  STA_W-1:0]             next_second_r;  // its successor
+  logic                                next_named_r;
   logic      [        1:0]             dead_r;
   logic                                take_r;
   logic      [  STA_W-1:0]             take_sta_r;
@@ -94,6 +98,10 @@ module aud_atf_ring
   logic      [KNOWN_W-1:0]             known_nxt;
   front_t    [        1:0]             front_nxt;
   logic      [        1:0]             loaded_nxt;
+  front_t                              next_front_nxt;
+  logic                                next_loaded_nxt;
+  logic      [  STA_W-1:0]             next_second_nxt;
+  logic                                next_named_nxt;
   logic      [        1:0]             dead_nxt;
   logic                                take_nxt;
   logic      [  STA_W-1:0]             take_sta_nxt;
@@ -522,6 +530,11 @@ module aud_atf_ring
     front_nxt    = front_r;
     loaded_nxt   = loaded_r;
     dead_nxt     = dead_r | fail;
+
+    next_front_nxt  = next_front_r;
+    next_loaded_nxt = next_loaded_r;
+    next_second_nxt = next_second_r;
+    next_named_nxt  = next_named_r;
     take_nxt     = take_r;
     take_sta_nxt = take_sta_r;
 
@@ -589,6 +602,14 @@ module aud_atf_ring
           known_nxt     = KNOWN_W'(1);
           loaded_nxt[0] = 1'b0;
         end
+
+        // Next list head and its successor
+        if (bank != cur_r && sta5_r == head_r[bank]) begin
+          next_loaded_nxt = 1'b0;
+          next_named_nxt  = 1'b0;
+        end else if (bank != cur_r && sta5_r == next_second_r) begin
+          next_second_nxt = next5_r;
+        end
       end
 
       if (link) begin
@@ -621,6 +642,15 @@ module aud_atf_ring
             default: third_nxt = sta5_r;
           endcase
         end
+        if (bank != cur_r && count_r[bank] == '0) begin
+          next_front_nxt       = front_new;
+          next_front_nxt.entry = new_entry;
+          next_loaded_nxt      = 1'b1;
+          next_named_nxt       = 1'b0;
+        end else if (bank != cur_r && count_r[bank] == STAN_W'(1)) begin
+          next_second_nxt = sta5_r;
+          next_named_nxt  = 1'b1;
+        end
 
         // A first station for the next round while both lists are empty
         // swaps the lists at once and is presented in the next cycle.
@@ -632,6 +662,8 @@ module aud_atf_ring
           front_nxt[0].entry = new_entry;
           loaded_nxt         = 2'b01;
           dead_nxt           = '0;
+          next_loaded_nxt    = 1'b0;
+          next_named_nxt     = 1'b0;
         end
       end
 
@@ -650,6 +682,18 @@ module aud_atf_ring
           if (pos == 2'd0) second_nxt = next5_r;
           else third_nxt = next5_r;
         end
+      end
+
+      // The head of the next list is kept loaded with its successor, so
+      // that a swap presents it at once.
+      if (!unlink && entry5_r.state[1] && bank != cur_r && sta5_r == head_r[bank]) begin
+        if (stay) begin
+          next_front_nxt  = front_new;
+          next_loaded_nxt = 1'b1;
+          next_second_nxt = next5_r;
+          next_named_nxt  = 1'b1;
+        end
+        if (stay || special5_r) next_front_nxt.entry = new_entry;
       end
     end else if (remove_valid) begin
       entry_we    = 1'b1;
@@ -680,10 +724,17 @@ module aud_atf_ring
         loaded_nxt[0] = 1'b0;
       end
     end else if (swap) begin
-      cur_nxt    = !cur_r;
-      known_nxt  = KNOWN_W'(1);
-      loaded_nxt = '0;
-      dead_nxt   = '0;
+      cur_nxt         = !cur_r;
+      known_nxt       = KNOWN_W'(1);
+      front_nxt[0]    = next_front_r;
+      loaded_nxt      = {1'b0, next_loaded_r};
+      dead_nxt        = '0;
+      next_loaded_nxt = 1'b0;
+      next_named_nxt  = 1'b0;
+      if (next_loaded_r && next_named_r && count_r[!cur_r] >= STAN_W'(2)) begin
+        known_nxt  = KNOWN_W'(2);
+        second_nxt = next_second_r;
+      end
     end
 
     if (i_init_wr) begin
@@ -701,34 +752,38 @@ module aud_atf_ring
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cur_r      <= 1'b0;
-      head_r     <= '0;
-      tail_r     <= '0;
-      count_r    <= '0;
-      round_r    <= ROUND_W'(2);
-      round1_r   <= ROUND_W'(3);
-      round2_r   <= ROUND_W'(4);
-      older_r    <= '0;
-      second_r   <= '0;
-      third_r    <= '0;
-      known_r    <= '0;
-      loaded_r   <= '0;
-      dead_r     <= '0;
-      take_r     <= 1'b0;
-      take_sta_r <= '0;
-      held_r     <= '0;
+      cur_r         <= 1'b0;
+      head_r        <= '0;
+      tail_r        <= '0;
+      count_r       <= '0;
+      round_r       <= ROUND_W'(2);
+      round1_r      <= ROUND_W'(3);
+      round2_r      <= ROUND_W'(4);
+      older_r       <= '0;
+      second_r      <= '0;
+      third_r       <= '0;
+      known_r       <= '0;
+      loaded_r      <= '0;
+      next_loaded_r <= 1'b0;
+      next_named_r  <= 1'b0;
+      dead_r        <= '0;
+      take_r        <= 1'b0;
+      take_sta_r    <= '0;
+      held_r        <= '0;
     end else begin
-      cur_r      <= cur_nxt;
-      head_r     <= head_nxt;
-      tail_r     <= tail_nxt;
-      count_r    <= count_nxt;
-      second_r   <= second_nxt;
-      third_r    <= third_nxt;
-      known_r    <= known_nxt;
-      loaded_r   <= loaded_nxt;
-      dead_r     <= dead_nxt;
-      take_r     <= take_nxt;
-      take_sta_r <= take_sta_nxt;
+      cur_r         <= cur_nxt;
+      head_r        <= head_nxt;
+      tail_r        <= tail_nxt;
+      count_r       <= count_nxt;
+      second_r      <= second_nxt;
+      third_r       <= third_nxt;
+      known_r       <= known_nxt;
+      loaded_r      <= loaded_nxt;
+      next_loaded_r <= next_loaded_nxt;
+      next_named_r  <= next_named_nxt;
+      dead_r        <= dead_nxt;
+      take_r        <= take_nxt;
+      take_sta_r    <= take_sta_nxt;
       if (!valid5_r && remove_take && remove_valid) begin
         held_r <= held_r + 1'b1;
       end else if (valid5_r && closing) begin
@@ -744,7 +799,9 @@ module aud_atf_ring
   end
 
   always_ff @(posedge i_clk) begin
-    front_r <= front_nxt;
+    front_r       <= front_nxt;
+    next_front_r  <= next_front_nxt;
+    next_second_r <= next_second_nxt;
   end
 
   // ==========================================================================
@@ -791,6 +848,10 @@ module aud_atf_ring
                  (!loaded_r[1] || (known_r == KNOWN_W'(2) && count >= STAN_W'(3)))) begin
       load_req = 1'b1;
       load_for = second_r;
+    end else if (count_r[!cur_r] != '0 && (!next_loaded_r || !next_named_r &&
+                 count_r[!cur_r] >= STAN_W'(2))) begin
+      load_req = 1'b1;
+      load_for = head_r[!cur_r];
     end
   end
 
