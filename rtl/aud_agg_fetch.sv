@@ -14,7 +14,6 @@ module aud_agg_fetch
     input logic [STA_W-1:0] i_station,
     input logic [STA_W-1:0] i_take_station,
     input logic [ US_W-1:0] i_now_us,
-    input logic [ US_W-1:0] i_lead_us,
 
     // Station table
     output logic                   o_sta_req,
@@ -48,7 +47,6 @@ module aud_agg_fetch
   logic                   have_sta_r;
   sta_entry_t             entry_r;
   logic                   have_span_r;
-  logic       [ US_W-1:0] lead_span_r;
   logic       [ US_W-1:0] since_start;
   logic                   started_r;
   logic       [OUT_W-1:0] tab_out_r;
@@ -89,7 +87,10 @@ module aud_agg_fetch
   // Recheck
   // ==========================================================================
 
-  // Request time, TWT end moved forward by the lead
+  // The entry holds the committed TWT_START, which the scheduler's sweep
+  // advances by the interval without telling the builder. Only a start in
+  // the future is rechecked here. The period end is the scheduler's, which
+  // withdraws a candidate once its lead-time test fails.
   assign since_start = i_now_us - entry_r.twt_start;
 
   always_ff @(posedge i_clk) begin
@@ -109,13 +110,11 @@ module aud_agg_fetch
       entry_r <= i_sta;
     end
     if (have_sta_r && !have_span_r) begin
-      lead_span_r <= i_lead_us - entry_r.twt_start;
-      started_r   <= !since_start[US_W-1];
+      started_r <= !since_start[US_W-1];
     end
     if (have_span_r && !o_have_chk) begin
       o_chk_ok <= entry_r.enable && !entry_r.sleep && entry_r.radios[RADIO]
-                && (entry_r.twt_duration == '0
-                    || (started_r && lead_span_r < entry_r.twt_duration));
+                && (entry_r.twt_duration == '0 || started_r);
     end
   end
 

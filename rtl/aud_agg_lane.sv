@@ -115,7 +115,6 @@ module aud_agg_lane
   logic        [   TXOP_W-1:0] txop_r;
   logic        [     TS_W-1:0] now_tu_r;
   logic        [     US_W-1:0] now_us_r;
-  logic        [     US_W-1:0] lead_us_r;
   reason_e                     empty_reason_r;
   logic        [    TAG_W-1:0] tag_r;
   logic                        accept_req;
@@ -335,11 +334,10 @@ module aud_agg_lane
   // Request time and candidate snapshot
   always_ff @(posedge i_clk) begin
     if (accept_req) begin
-      ac_r      <= i_req.ac;
-      txop_r    <= i_req.txop;
-      now_tu_r  <= i_now_tu;
-      now_us_r  <= i_now_us;
-      lead_us_r <= i_now_us + US_W'(LEAD_US);
+      ac_r     <= i_req.ac;
+      txop_r   <= i_req.txop;
+      now_tu_r <= i_now_tu;
+      now_us_r <= i_now_us;
     end
 
     if (take) begin
@@ -456,7 +454,6 @@ module aud_agg_lane
       .i_station     (sta_r),
       .i_take_station(cand.sta),
       .i_now_us      (now_us_r),
-      .i_lead_us     (lead_us_r),
       .o_sta_req     (o_sta_req),
       .o_sta_sta     (o_sta_sta),
       .i_sta_grant   (i_sta_grant),

@@ -296,11 +296,13 @@ def sweep_judgement(queue, lifetime, now_tu, lead_tu):
 
 
 def recheck(cfg, radio, now_us):
-    """Station still servable at the request time, TWT end moved forward by the lead."""
+    """Station still servable at the request time.
+
+    The TWT period end is the scheduler's, because its sweep advances the
+    start, so only a committed start in the future fails here.
+    """
     if not cfg["enable"] or cfg["sleep"] or not cfg["radios"] >> radio & 1:
         return False
     if cfg["twt_duration"] == 0:
         return True
-    inside = (now_us + LEAD_US - cfg["twt_start"]) % (1 << 32) < cfg["twt_duration"]
-    started = (now_us - cfg["twt_start"]) % (1 << 32) < 1 << 31
-    return inside and started
+    return (now_us - cfg["twt_start"]) % (1 << 32) < 1 << 31
