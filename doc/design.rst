@@ -147,7 +147,8 @@ the record's tag on the record's radio.
 ``o_cand``, slot 0 first), the first two stations of the ring's current list,
 each with the TID to open and the station's deficit on the ring. A presented
 candidate was servable when it was linked and is withdrawn in the cycle after
-its TWT period or its head frame fails the lead-time test. ``o_ring_live`` is
+its TWT period or its head frame fails the lead-time test, or after a lane of
+another radio takes the same station-TID. ``o_ring_live`` is
 high while the ring has a linked station or a presented candidate. A lane
 takes a candidate with ``take_valid``, its AC and its slot, in the cycle after
 it accepts a request or after it drops the previous candidate. The taken
@@ -155,8 +156,8 @@ station leaves the current list and is held in the taken state on that ring
 until the lane sends ``close`` for it. ``close`` carries the negated airtime
 estimate of a batch with MPDUs, or zero for an empty batch and for a dropped
 candidate (failed open or failed recheck). Close clears the taken state,
-applies the delta and marks the station pending, so that the ring-update
-pipeline places it again. ``corr`` carries estimate minus measured airtime at
+applies the delta and places the station again by the rule then in force.
+``corr`` carries estimate minus measured airtime at
 completion and changes only the deficit value. Both are in ``AIR_W`` units.
 
 2.8 Aging sweep, posts and lead time
@@ -189,8 +190,11 @@ order. A waiting peek takes the next grant of the queue-state pipeline after
 one cycle, so a pass over ``NUM_STA`` stations takes at most 16 x ``NUM_STA``
 cycles, and 8 x ``NUM_STA`` when the pipeline is otherwise idle, plus one cycle
 per posted queue and about 13 + F cycles per queue opened, where F is the
-number of frames read. A lane judges expiry and the TWT lead rule against the
-time it latched when it accepted the request.
+number of frames read. A lane judges expiry against the time it latched when
+it accepted the request. Its station recheck holds the committed
+``TWT_START``, which the TWT sweep advances only in the scheduler's copy, so
+it refuses a period that has not started and leaves the period end to the
+withdrawal of the candidate.
 
 2.9 Head frames
 ---------------
@@ -370,10 +374,12 @@ out before the next open.
 Each of the twelve rings (``aud_atf_ring``) holds a current and a next list
 of servable stations, doubly linked in its own entry, next and previous RAMs,
 with head, tail and count registers. The lists swap only when the current
-list is empty, the next list is not, and no station of the ring is taken or
-closed and not yet placed again. Each ring caches its three leading
-station numbers and the records of its two presented candidates, so a
-station linked into an empty current list is presented in the next cycle.
+list is empty, the next list is not, and no station of the ring is taken.
+Each ring caches its three leading station numbers and the records of its two
+presented candidates, so a station linked into an empty current list is
+presented in the next cycle. It also keeps the record of the next list's head
+and the number of its successor, so the head is presented in the cycle after
+a swap.
 The round number is 20 bits wide. One station per 128 cycles is re-evaluated
 in the background and its credit round, when older, is brought to two rounds
 behind the current one, so an old credit round is never taken for a current
@@ -385,8 +391,8 @@ ring's round starts at 2.
 
 Pending stations are kept as a flag vector (``aud_atf_pend``) with a
 round-robin scan. Jobs issue on even cycles, from the scan or from a priority
-class that takes, in order, the placement of a closed station, a refill of a
-ring's leading stations, a close and a correction. Pending stations get at
+class that takes, in order, a refill of a ring's leading stations, a close
+and a correction. Pending stations get at
 least every second slot, so one station is popped at least every 4 cycles
 and the settle bound is 4 x ``NUM_STA`` + 24 cycles.
 
@@ -417,8 +423,15 @@ registered for stages 2 and 3 and combinational at stage 4 for removals only,
 where the sums are formed for both the stored and the forwarded word. Two
 jobs of the same station never overlap. A take records the station by number
 and is applied on the next even cycle. A take that has arrived or is pending
-counts as taken at stage 5. A close writes the taken state back to out,
-applies its delta and queues a placement job ahead of the pending scan.
+counts as taken at stage 5. On its own ring a close adds its delta and
+places the station in the same job, and the other rings evaluate the station
+as for any event. The placement sums are formed from the deficit plus the
+delta, and a sum below the negative bound selects the sums of the bound. A
+close is held while a take is pending on its ring. When it places the ring's
+last taken station and the current list is empty, the swap follows in the
+next even cycle, and with no other job waiting the next list's head is
+presented within 12 cycles of the close handshake (9 measured in the unit
+test ``close_releases_swap``).
 
 The TWT sweep (``aud_atf_cfg``) visits one station per cycle, so a pass takes
 max(``NUM_STA``, 8) cycles plus one per commit. A start k intervals behind

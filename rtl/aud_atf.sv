@@ -462,9 +462,10 @@ module aud_atf
   // Every job leaves at most one record in each side queue
   assign room = 32'(tim_count) + 3 <= SIDE_DEPTH && 32'(post_count) + 3 <= SIDE_DEPTH;
 
-  // Pending stations get at least every second issue slot. Closes and front
-  // refills go first among the others, because a ring presents nothing
-  // without them. A close places its station in its own job.
+  // Pending stations get at least every second issue slot. Front refills and
+  // closes go first among the others, because a ring presents nothing
+  // without them. Refills go ahead of closes, which can come in bursts, and
+  // a close places its station in its own job.
   always_comb begin
     logic                   open;
     logic                   load_ok;
@@ -507,6 +508,10 @@ module aud_atf
         job0.valid = 1'b1;
         job0.sta   = scan_sta;
         scan_pop   = 1'b1;
+      end else if (load_ok) begin
+        job0.valid            = 1'b1;
+        job0.sta              = load_pick;
+        load_issue[load_ring] = 1'b1;
       end else if (close_ok) begin
         job0.valid = 1'b1;
         job0.sta   = close_head.sta;
@@ -514,10 +519,6 @@ module aud_atf
         job0.ring  = close_ring;
         job0.delta = close_head.delta;
         close_pop  = 1'b1;
-      end else if (load_ok) begin
-        job0.valid            = 1'b1;
-        job0.sta              = load_pick;
-        load_issue[load_ring] = 1'b1;
       end else if (corr_ok) begin
         job0.valid = 1'b1;
         job0.sta   = corr_head.sta;

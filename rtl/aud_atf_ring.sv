@@ -181,6 +181,7 @@ module aud_atf_ring
   logic                                remove_pos;
   logic      [  STA_W-1:0]             remove_sta;
   logic      [        1:0]             fail;
+  logic                                next_fail;
   logic                                early_swap;
   entry_t                              remove_entry;
   logic                                remove_link;
@@ -492,6 +493,16 @@ module aud_atf_ring
     end
   end
 
+  // The next list's head is tested too, for the cycle of a swap
+  always_comb begin
+    logic [US_W-1:0] past_end;
+    logic [TS_W-1:0] age;
+    past_end  = i_now_us - next_front_r.end_lead;
+    age       = i_tu_lead - next_front_r.head.ts;
+    next_fail = (next_front_r.twt_on && !past_end[US_W-1]) ||
+        (!next_front_r.head.lossless && i_lifetime != '0 && age > TS_W'(i_lifetime));
+  end
+
   // ==========================================================================
   // Lists and front
   // ==========================================================================
@@ -728,7 +739,7 @@ module aud_atf_ring
       known_nxt       = KNOWN_W'(1);
       front_nxt[0]    = next_front_r;
       loaded_nxt      = {1'b0, next_loaded_r};
-      dead_nxt        = '0;
+      dead_nxt        = {1'b0, next_loaded_r && next_fail};
       next_loaded_nxt = 1'b0;
       next_named_nxt  = 1'b0;
       if (next_loaded_r && next_named_r && count_r[!cur_r] >= STAN_W'(2)) begin

@@ -234,6 +234,84 @@ async def overspent_after_swap(dut):
     bench.check()
 
 
+# Cycles from a close that releases a held swap to the new head presented
+CLOSE_SWAP_CYCLES = 12
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def close_releases_swap(dut):
+    """The last station of a round is taken with the next list waiting and
+    closed with its credit spent. Its close places it and releases the swap,
+    and the next list's head must be presented within CLOSE_SWAP_CYCLES of
+    the close, whatever the cycle the close comes in."""
+    bench = Bench(dut, num_sta=16, seed=5)
+    await bench.reset()
+    stations = (3, 6)
+    for sta in stations:
+        bench.commit(sta, enable=1, radios=0b001, weight=1)
+    await bench.step("commits")
+    for sta in stations:
+        bench.qevt(sta, 0, 1)
+        await bench.step(f"backlog of station {sta}", [RING])
+
+    worst = 0
+    for delay in range(8):
+        first = bench.presented(*RING)[0][0]
+        last = next(sta for sta in stations if sta != first)
+        deficit = bench.model.deficit(first, *RING)
+        await take_close(bench, *RING, first, -deficit)
+        deficit = bench.model.deficit(last, *RING)
+        await take_front(bench, *RING, last)
+        await check_held_swap(bench, *RING, f"take of station {last}")
+        await bench.cycles(delay)
+
+        start = bench.cycle
+        bench.close(*RING, last, -deficit)
+        await bench.until(lambda: bench.presented(*RING), 4 * CLOSE_SWAP_CYCLES,
+                          f"candidate after the close of station {last}")
+        worst = max(worst, bench.cycle - start)
+        await bench.step(f"close of station {last} after {delay} cycles", [RING])
+    dut._log.info(f"close to the next head presented: at most {worst} cycles")
+    if worst > CLOSE_SWAP_CYCLES:
+        bench.fail(f"next head presented {worst} cycles after the close, bound "
+                   f"{CLOSE_SWAP_CYCLES}")
+    bench.check()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def taken_on_other_radio(dut):
+    """A station-TID taken on radio 0 leaves the front of ring (1, BE) in the
+    next cycle, and returns there with its deficit once its batch is over."""
+    bench = Bench(dut, num_sta=16, seed=6)
+    await bench.reset()
+    shared, own = 2, 8
+    bench.commit(shared, enable=1, radios=0b011, weight=2)
+    bench.commit(own, enable=1, radios=0b010, weight=1)
+    await bench.step("commits")
+    for sta in (shared, own):
+        bench.qevt(sta, 0, 1)
+        await bench.step(f"backlog of station {sta}")
+    other = (1, BE)
+    deficit = bench.model.deficit(shared, *other)
+
+    for trial in range(3):
+        await take_front(bench, *RING, shared)
+        await bench.until(lambda: shared not in [cand[0] for cand in bench.presented(*other)],
+                          WITHDRAW_CYCLES + 1, f"withdrawal of station {shared} from ring {other}")
+        bench.set_busy(shared, 0, 1)
+        await bench.step(f"busy of station {shared}, trial {trial}")
+        bench.close(*RING, shared, -(1000 << AIR_FRAC))
+        bench.set_busy(shared, 0, 0)
+        await bench.step(f"close of station {shared} and busy cleared")
+        if bench.model.deficit(shared, *other) != deficit:
+            bench.fail(f"model deficit of station {shared} on ring {other} changed from "
+                       f"{deficit} to {bench.model.deficit(shared, *other)}")
+        if shared not in [cand[0] for cand in bench.presented(*other)]:
+            bench.fail(f"cycle {bench.cycle}: station {shared} not presented again on ring "
+                       f"{other}, seen {bench.presented(*other)}")
+    bench.check()
+
+
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def two_radio_take(dut):
     """A station in ring (0, BE)'s next list taken on radio 1 returns to that
