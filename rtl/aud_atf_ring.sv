@@ -457,10 +457,11 @@ module aud_atf_ring
         new_entry.round   = round1_r;
       end
       new_entry.state = bank ? ST_LIST1 : ST_LIST0;
-    end else if (!credited_now && !credited_next) begin
+    end else begin
       // Old credit rounds are pulled up behind the current one, so that the
       // round counter never wraps onto them.
-      new_entry.round = older_r;
+      if (!credited_now && !credited_next) new_entry.round = older_r;
+      if (gone5_r) new_entry.deficit = '0;
     end
   end
 
