@@ -427,11 +427,11 @@ counts as taken at stage 5. On its own ring a close adds its delta and
 places the station in the same job, and the other rings evaluate the station
 as for any event. The placement sums are formed from the deficit plus the
 delta, and a sum below the negative bound selects the sums of the bound. A
-close is held while a take is pending on its ring. When it places the ring's
-last taken station and the current list is empty, the swap follows in the
-next even cycle, and with no other job waiting the next list's head is
-presented within 12 cycles of the close handshake (9 measured in the unit
-test ``close_releases_swap``).
+close is held while a take is pending on its ring. When it leaves the ring's
+last taken station out of an empty current list, the lists swap in the same
+step, and with no other job waiting the next list's head is presented within
+12 cycles of the close handshake (8 measured in the unit test
+``close_releases_swap``).
 
 The TWT sweep (``aud_atf_cfg``) visits one station per cycle, so a pass takes
 max(``NUM_STA``, 8) cycles plus one per commit. A start k intervals behind

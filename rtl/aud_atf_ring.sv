@@ -183,6 +183,7 @@ module aud_atf_ring
   logic      [        1:0]             fail;
   logic                                next_fail;
   logic                                early_swap;
+  logic                                close_swap;
   entry_t                              remove_entry;
   logic                                remove_link;
   logic      [ STAN_W-1:0]             held_r;  // taken, or closed and not yet placed
@@ -533,6 +534,7 @@ module aud_atf_ring
     logic       found;
     cur_nxt      = cur_r;
     early_swap   = 1'b0;
+    close_swap   = 1'b0;
     head_nxt     = head_r;
     tail_nxt     = tail_r;
     count_nxt    = count_r;
@@ -707,6 +709,25 @@ module aud_atf_ring
         end
         if (stay || special5_r) next_front_nxt.entry = new_entry;
       end
+
+      // A close that leaves the ring's last taken station out of the current
+      // list swaps the lists in the same step, a cycle ahead of the swap
+      // rule below.
+      if (closing && !early_swap && held_r == STAN_W'(1) && !take_r &&
+          count_nxt[cur_r] == '0 && count_nxt[!cur_r] != '0) begin
+        close_swap      = 1'b1;
+        cur_nxt         = !cur_r;
+        known_nxt       = KNOWN_W'(1);
+        front_nxt[0]    = next_front_nxt;
+        loaded_nxt      = {1'b0, next_loaded_nxt};
+        dead_nxt        = {1'b0, next_loaded_nxt && next_fail};
+        if (next_loaded_nxt && next_named_nxt && count_nxt[!cur_r] >= STAN_W'(2)) begin
+          known_nxt  = KNOWN_W'(2);
+          second_nxt = next_second_nxt;
+        end
+        next_loaded_nxt = 1'b0;
+        next_named_nxt  = 1'b0;
+      end
     end else if (remove_valid) begin
       entry_we    = 1'b1;
       entry_waddr = remove_sta;
@@ -801,7 +822,7 @@ module aud_atf_ring
       end else if (valid5_r && closing) begin
         held_r <= held_r - 1'b1;
       end
-      if (swap || early_swap) begin
+      if (swap || early_swap || close_swap) begin
         round_r  <= round1_r;
         round1_r <= round2_r;
         round2_r <= round2_r + 1'b1;
