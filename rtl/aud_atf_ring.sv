@@ -979,6 +979,21 @@ module aud_atf_ring
   assert property (@(posedge i_clk) !i_rst_n || (!(valid5_r && special5_r && kind5_r == JOB_CLOSE) || entry5_r.state == ST_TAKEN))
   else $error("aud_atf_ring: close for a station not taken");
 
+  // Station of the prefetched next head
+  logic [STA_W-1:0] next_sta_r;
+
+  always_ff @(posedge i_clk) begin
+    if (valid5_r && bank != cur_r && ((link && count_r[bank] == '0) ||
+                                      (stay && sta5_r == head_r[bank]))) begin
+      next_sta_r <= sta5_r;
+    end
+  end
+
+  a_next_head :
+  assert property (@(posedge i_clk) !i_rst_n || (!next_loaded_r || (count_r[!cur_r] != '0 &&
+      next_sta_r == head_r[!cur_r])))
+  else $error("aud_atf_ring: prefetched record is not the next list's head");
+
   a_head_front :
   assert property (@(posedge i_clk) !i_rst_n || (!(valid5_r && unlink && sta5_r == head_r[bank] && bank == cur_r &&
         known_r >= KNOWN_W'(2)) || next5_r == second_r))
