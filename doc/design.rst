@@ -148,8 +148,8 @@ the record's tag on the record's radio.
 each with the TID to open and the station's deficit on the ring. A presented
 candidate was servable when it was linked and is withdrawn in the cycle after
 its TWT period or its head frame fails the lead-time test, or after a lane of
-another radio takes the same station-TID. ``o_ring_live`` is
-high while the ring has a linked station or a presented candidate. A lane
+another radio takes the same station-TID. ``o_ring_live`` is high while the
+ring has a linked station or a presented candidate. A lane
 takes a candidate with ``take_valid``, its AC and its slot, in the cycle after
 it accepts a request or after it drops the previous candidate. The taken
 station leaves the current list and is held in the taken state on that ring
@@ -157,8 +157,8 @@ until the lane sends ``close`` for it. ``close`` carries the negated airtime
 estimate of a batch with MPDUs, or zero for an empty batch and for a dropped
 candidate (failed open or failed recheck). Close clears the taken state,
 applies the delta and places the station again by the rule then in force.
-``corr`` carries estimate minus measured airtime at
-completion and changes only the deficit value. Both are in ``AIR_W`` units.
+``corr`` carries estimate minus measured airtime at completion and changes
+only the deficit value. Both are in ``AIR_W`` units.
 
 2.8 Aging sweep, posts and lead time
 ------------------------------------
@@ -194,7 +194,9 @@ number of frames read. A lane judges expiry against the time it latched when
 it accepted the request. Its station recheck holds the committed
 ``TWT_START``, which the TWT sweep advances only in the scheduler's copy, so
 it refuses a period that has not started and leaves the period end to the
-withdrawal of the candidate.
+withdrawal of the candidate. A commit that ends the current period of a
+linked station therefore takes effect when the scheduler evaluates the
+station again, within the settle bound, and not 16 cycles after the commit.
 
 2.9 Head frames
 ---------------
@@ -392,9 +394,9 @@ ring's round starts at 2.
 Pending stations are kept as a flag vector (``aud_atf_pend``) with a
 round-robin scan. Jobs issue on even cycles, from the scan or from a priority
 class that takes, in order, a refill of a ring's leading stations, a close
-and a correction. Pending stations get at
-least every second slot, so one station is popped at least every 4 cycles
-and the settle bound is 4 x ``NUM_STA`` + 24 cycles.
+and a correction. Pending stations get at least every second slot, so one
+station is popped at least every 4 cycles and the settle bound is
+4 x ``NUM_STA`` + 24 cycles.
 
 The stages of a job are listed below.
 
