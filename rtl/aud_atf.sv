@@ -679,11 +679,11 @@ module aud_atf
     for (genvar a = 0; a < N_AC; a++) begin : g_ac
       localparam int X = r * N_AC + a;
 
-      logic [N_RADIO-1:0] other_valid;
+      logic [N_RADIO-1:0] peer_valid;
 
       always_comb begin
         for (int q = 0; q < N_RADIO; q++) begin
-          other_valid[q] = q != r && i_take_valid[q] && i_take_ac[q] == AC_W'(a);
+          peer_valid[q] = q != r && i_take_valid[q] && i_take_ac[q] == AC_W'(a);
         end
       end
 
@@ -691,36 +691,36 @@ module aud_atf
           .RADIO(r),
           .AC   (a)
       ) u_ring (
-          .i_clk        (i_clk),
-          .i_rst_n      (i_rst_n),
-          .i_init_wr    (init_wr),
-          .i_init_addr  (init_addr_r),
-          .i_even       (even_r),
-          .i_now_us     (now_r),
-          .i_tu_lead    (tu_lead),
-          .i_lifetime   (i_ac_cfg[a].lifetime),
-          .i_rd_valid   (job2_r.valid),
-          .i_rd_sta     (job2_r.sta),
-          .i_job        (job4_r),
-          .i_job_sta    (job_sta5_r),
-          .i_job_ac     (job_ac4_r[a]),
-          .i_serv       (serv5_r[r][a]),
-          .o_cand_valid (o_cand_valid[r][a]),
-          .o_cand       (o_cand[r][a]),
-          .o_live       (o_ring_live[r][a]),
-          .i_take_valid (i_take_valid[r] && i_take_ac[r] == AC_W'(a)),
-          .i_take_slot  (i_take_slot[r]),
-          .o_take_hold  (take_hold[X]),
-          .i_other_valid(other_valid),
-          .i_other_sta  (take_sta),
-          .i_other_tid  (take_tid),
-          .o_load_valid (load_valid[X]),
-          .o_load_sta   (load_sta[X]),
-          .i_load_issue (load_issue[X]),
-          .o_dead_valid (dead_valid[X]),
-          .i_dead_grant (dead_grant_r[X]),
-          .o_dead_done  (dead_done[X]),
-          .o_dead_sta   (dead_sta[X])
+          .i_clk       (i_clk),
+          .i_rst_n     (i_rst_n),
+          .i_init_wr   (init_wr),
+          .i_init_addr (init_addr_r),
+          .i_even      (even_r),
+          .i_now_us    (now_r),
+          .i_tu_lead   (tu_lead),
+          .i_lifetime  (i_ac_cfg[a].lifetime),
+          .i_rd_valid  (job2_r.valid),
+          .i_rd_sta    (job2_r.sta),
+          .i_job       (job4_r),
+          .i_job_sta   (job_sta5_r),
+          .i_job_ac    (job_ac4_r[a]),
+          .i_serv      (serv5_r[r][a]),
+          .o_cand_valid(o_cand_valid[r][a]),
+          .o_cand      (o_cand[r][a]),
+          .o_live      (o_ring_live[r][a]),
+          .i_take_valid(i_take_valid[r] && i_take_ac[r] == AC_W'(a)),
+          .i_take_slot (i_take_slot[r]),
+          .o_take_hold (take_hold[X]),
+          .i_peer_valid(peer_valid),
+          .i_peer_sta  (take_sta),
+          .i_peer_tid  (take_tid),
+          .o_load_valid(load_valid[X]),
+          .o_load_sta  (load_sta[X]),
+          .i_load_issue(load_issue[X]),
+          .o_dead_valid(dead_valid[X]),
+          .i_dead_grant(dead_grant_r[X]),
+          .o_dead_done (dead_done[X]),
+          .o_dead_sta  (dead_sta[X])
       );
     end
   end

@@ -39,9 +39,9 @@ module aud_atf_ring
     output logic               o_take_hold,
 
     // Takes on the rings of this AC on the other radios
-    input logic [N_RADIO-1:0]            i_other_valid,
-    input logic [N_RADIO-1:0][STA_W-1:0] i_other_sta,
-    input logic [N_RADIO-1:0][TID_W-1:0] i_other_tid,
+    input logic [N_RADIO-1:0]            i_peer_valid,
+    input logic [N_RADIO-1:0][STA_W-1:0] i_peer_sta,
+    input logic [N_RADIO-1:0][TID_W-1:0] i_peer_tid,
 
     // Front refill and failed candidates
     output logic             o_load_valid,
@@ -485,7 +485,7 @@ module aud_atf_ring
       sta      = j == 0 ? head_r[cur_r] : second_r;
       taken_elsewhere = 1'b0;
       for (int q = 0; q < N_RADIO; q++) begin
-        if (i_other_valid[q] && i_other_sta[q] == sta && i_other_tid[q] == front_r[j].tid) begin
+        if (i_peer_valid[q] && i_peer_sta[q] == sta && i_peer_tid[q] == front_r[j].tid) begin
           taken_elsewhere = 1'b1;
         end
       end
