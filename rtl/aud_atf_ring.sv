@@ -186,7 +186,7 @@ module aud_atf_ring
   logic                                close_swap;
   entry_t                              remove_entry;
   logic                                remove_link;
-  logic      [ STAN_W-1:0]             held_r;  // taken, or closed and not yet placed
+  logic      [ STAN_W-1:0]             held_r;  // taken stations
 
   function automatic logic [STA_W-1:0] front_sta(
       input logic [1:0] pos, input logic [STA_W-1:0] head, input logic [STA_W-1:0] sta1,
