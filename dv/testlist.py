@@ -162,8 +162,10 @@ TESTS += [
              plusargs=("+plan=fairness",),
              known_issue="a station's airtime share off by 62% at extreme rates"),
     top_test("top_plan_latency", "test_top_latency", seed=61, timeout=3600,
-             known_issue="first MPDU later than 40 cycles after a take of the ring's "
-                         "last station, and NO_STATION while a station is servable"),
+             known_issue="busy_by_other_radio counts NO_STATION while the ring's only "
+                         "servable station is still taken by the previous batch, and "
+                         "request_after_swap's ledger cannot count the credits of "
+                         "one-MPDU batches"),
 ]
 
 # ============================================================================
@@ -173,21 +175,19 @@ TESTS += [
 TESTS += [
     top_test("top_sched_scale", "test_top_sched", seed=81, timeout=3600,
              plusargs=("+sched=scale",),
-             known_issue="first MPDU up to 81 cycles after the request"),
+             known_issue="first MPDU up to 98 cycles after the request, while a wave of "
+                         "sleep commits clears the front of ring (0, BE)"),
     top_test("top_sched_rv01", "test_top_sched", seed=82, timeout=2400,
              plusargs=("+sched=rv01",),
              known_issue="a station whose batches are cut is never served"),
     top_test("top_sched_rv02", "test_top_sched", seed=83, timeout=2400,
-             plusargs=("+sched=rv02",),
-             known_issue="first MPDU up to 54 cycles after the request"),
+             plusargs=("+sched=rv02",)),
     top_test("top_sched_rv04", "test_top_sched", seed=84, timeout=1800,
              plusargs=("+sched=rv04",)),
     top_test("top_sched_rv05", "test_top_sched", seed=85, timeout=1800,
-             plusargs=("+sched=rv05",),
-             known_issue="first MPDU up to 52 cycles after the request"),
+             plusargs=("+sched=rv05",)),
     top_test("top_sched_events", "test_top_sched", seed=86, timeout=3600,
-             plusargs=("+sched=events",),
-             known_issue="NO_STATION while stations are servable"),
+             plusargs=("+sched=events",)),
 ]
 
 TESTS += [
