@@ -38,6 +38,11 @@ module aud_atf_ring
     input  logic               i_take_slot,
     output logic               o_take_hold,
 
+    // Takes on the rings of this AC on the other radios
+    input logic [N_RADIO-1:0]            i_peer_valid,
+    input logic [N_RADIO-1:0][STA_W-1:0] i_peer_sta,
+    input logic [N_RADIO-1:0][TID_W-1:0] i_peer_tid,
+
     // Front refill and failed candidates
     output logic             o_load_valid,
     output logic [STA_W-1:0] o_load_sta,
@@ -68,6 +73,10 @@ module aud_atf_ring
   logic      [KNOWN_W-1:0]             known_r;
   front_t    [        1:0]             front_r;
   logic      [        1:0]             loaded_r;
+  front_t                              next_front_r;   // head of the next list
+  logic                                next_loaded_r;
+  logic      [  STA_W-1:0]             next_second_r;  // its successor
+  logic                                next_named_r;
   logic      [        1:0]             dead_r;
   logic                                take_r;
   logic      [  STA_W-1:0]             take_sta_r;
@@ -89,6 +98,10 @@ module aud_atf_ring
   logic      [KNOWN_W-1:0]             known_nxt;
   front_t    [        1:0]             front_nxt;
   logic      [        1:0]             loaded_nxt;
+  front_t                              next_front_nxt;
+  logic                                next_loaded_nxt;
+  logic      [  STA_W-1:0]             next_second_nxt;
+  logic                                next_named_nxt;
   logic      [        1:0]             dead_nxt;
   logic                                take_nxt;
   logic      [  STA_W-1:0]             take_sta_nxt;
@@ -140,6 +153,14 @@ module aud_atf_ring
   entry_t                              stored_entry;
   logic                                remove_hit;
   logic      [  SUM_W-1:0]             bound5_r;
+  logic      [  DEF_W-1:0]             floor_once5_r;
+  logic      [  DEF_W-1:0]             floor_twice5_r;
+  logic                                close_here;
+  logic      [  DEF_W-1:0]             close_delta;
+  logic                                closing;
+  entry_t                              placed_entry;
+  logic      [  DEF_W-1:0]             once;
+  logic      [  DEF_W-1:0]             twice;
   logic      [ROUND_W-1:0]             round_seen5_r;
   logic      [  TID_W-1:0]             tid5_r;
   head_t                               head5_r;
@@ -160,10 +181,12 @@ module aud_atf_ring
   logic                                remove_pos;
   logic      [  STA_W-1:0]             remove_sta;
   logic      [        1:0]             fail;
+  logic                                next_fail;
   logic                                early_swap;
+  logic                                close_swap;
   entry_t                              remove_entry;
   logic                                remove_link;
-  logic      [ STAN_W-1:0]             held_r;  // taken, or closed and not yet placed
+  logic      [ STAN_W-1:0]             held_r;  // taken stations
 
   function automatic logic [STA_W-1:0] front_sta(
       input logic [1:0] pos, input logic [STA_W-1:0] head, input logic [STA_W-1:0] sta1,
@@ -280,20 +303,28 @@ module aud_atf_ring
 
   function automatic sums_t entry_sums(
       input logic [DEF_W-1:0] stored, input logic [ROUND_W-1:0] round,
-      input logic [AIR_W-1:0] credit, input logic [AIR_W-1:0] txop, input logic [DEF_W-1:0] delta,
+      input logic [AIR_W-1:0] credit, input logic [AIR_W-1:0] txop, input logic [AIR_W-1:0] bound,
+      input logic [DEF_W-1:0] delta, input logic [DEF_W-1:0] shift,
       input logic [2:0][ROUND_W-1:0] rounds);
     logic signed [SUM_W-1:0] deficit;
+    logic signed [SUM_W-1:0] base;
     sums_t                   sums;
     deficit            = SUM_W'($signed(stored));
-    sums.once          = DEF_W'(deficit + SUM_W'(credit));
-    sums.twice         = DEF_W'(deficit + SUM_W'({credit, 1'b0}));
+    base               = deficit + SUM_W'($signed(shift));
+    sums.once          = DEF_W'(base + SUM_W'(credit));
+    sums.twice         = DEF_W'(base + SUM_W'({credit, 1'b0}));
     sums.sum           = deficit + SUM_W'($signed(delta));
-    sums.above_txop    = deficit > $signed(SUM_W'(txop));
-    sums.positive      = deficit > 0;
-    sums.once_positive = deficit + $signed(SUM_W'(credit)) > 0;
+    sums.above_txop    = base > $signed(SUM_W'(txop));
+    sums.positive      = base > 0;
+    sums.once_positive = base + $signed(SUM_W'(credit)) > 0;
+    sums.floor         = base < -$signed(SUM_W'(bound));
     sums.round_eq      = {round == rounds[2], round == rounds[1], round == rounds[0]};
     return sums;
   endfunction
+
+  // A close on this ring adds its delta ahead of the placement sums
+  assign close_here  = i_job.kind == JOB_CLOSE && i_job.ring == ring_of(RADIO_W'(RADIO), AC_W'(AC));
+  assign close_delta = close_here ? i_job.delta : '0;
 
   always_comb begin
     sums_stored = entry_sums(
@@ -301,7 +332,9 @@ module aud_atf_ring
       stored_entry.round,
       i_job_ac.credit,
       i_job_ac.txop,
+      i_job_ac.bound,
       i_job.delta,
+      close_delta,
       {
         round2_r, round1_r, round_r
       }
@@ -311,7 +344,9 @@ module aud_atf_ring
       remove_entry.round,
       i_job_ac.credit,
       i_job_ac.txop,
+      i_job_ac.bound,
       i_job.delta,
+      close_delta,
       {
         round2_r, round1_r, round_r
       }
@@ -322,18 +357,20 @@ module aud_atf_ring
     logic second;
     second = i_job_ac.qualify[1] && (!i_job_ac.qualify[0] || view_entry.toggle);
 
-    sta5_r        <= i_job.sta;
-    kind5_r       <= i_job.kind;
-    special5_r    <= i_job.kind != JOB_EVAL && i_job.ring == ring_of(RADIO_W'(RADIO), AC_W'(AC));
-    gone5_r       <= i_job_ac.gone;
-    entry5_r      <= view_entry;
-    next5_r       <= view_next;
-    prev5_r       <= view_prev;
-    sums5_r       <= remove_hit ? sums_remove : sums_stored;
-    bound5_r      <= SUM_W'(i_job_ac.bound);
-    round_seen5_r <= round_r;
-    tid5_r        <= ac_tid(AC_W'(AC), second);
-    head5_r       <= i_job_ac.head[second];
+    sta5_r         <= i_job.sta;
+    kind5_r        <= i_job.kind;
+    special5_r     <= i_job.kind != JOB_EVAL && i_job.ring == ring_of(RADIO_W'(RADIO), AC_W'(AC));
+    gone5_r        <= i_job_ac.gone;
+    entry5_r       <= view_entry;
+    next5_r        <= view_next;
+    prev5_r        <= view_prev;
+    sums5_r        <= remove_hit ? sums_remove : sums_stored;
+    bound5_r       <= SUM_W'(i_job_ac.bound);
+    floor_once5_r  <= DEF_W'(-$signed(SUM_W'(i_job_ac.txop)));
+    floor_twice5_r <= DEF_W'(SUM_W'(i_job_ac.credit) - SUM_W'(i_job_ac.txop));
+    round_seen5_r  <= round_r;
+    tid5_r         <= ac_tid(AC_W'(AC), second);
+    head5_r        <= i_job_ac.head[second];
   end
 
   always_ff @(posedge i_clk) begin
@@ -370,21 +407,30 @@ module aud_atf_ring
     take_pending = (take_r && take_sta_r == sta5_r) ||
         (i_take_valid && (i_take_slot ? second_r : head_r[cur_r]) == sta5_r);
     taken = entry5_r.state == ST_TAKEN || take_pending;
+
+    // A close of a taken station applies its delta and then places the
+    // station like an evaluation of one that is out. A floored base gives
+    // the sums of the negative bound.
+    closing = special5_r && kind5_r == JOB_CLOSE && entry5_r.state == ST_TAKEN;
+    placed_entry = entry5_r;
+    if (closing) begin
+      placed_entry.state   = ST_OUT;
+      placed_entry.deficit = clamped;
+    end
+    once  = sums5_r.floor ? floor_once5_r : sums5_r.once;
+    twice = sums5_r.floor ? floor_twice5_r : sums5_r.twice;
+
     link = 1'b0;
     unlink = 1'b0;
     stay = 1'b0;
     bank = entry5_r.state[0];
-    new_entry = entry5_r;
+    new_entry = placed_entry;
 
     // A close for a station not taken changes its deficit only, so that the
     // swap hold cannot be left counting a station that never returns
-    if (special5_r && kind5_r == JOB_CLOSE && entry5_r.state == ST_TAKEN) begin
-      new_entry.state   = ST_OUT;
+    if (special5_r && !closing) begin
       new_entry.deficit = clamped;
-      new_entry.back    = 1'b1;
-    end else if (special5_r) begin
-      new_entry.deficit = clamped;
-    end else if (taken) begin
+    end else if (taken && !closing) begin
       new_entry = entry5_r;
     end else if (entry5_r.state[1] && !i_serv) begin
       unlink          = 1'b1;
@@ -399,41 +445,64 @@ module aud_atf_ring
       end else if (credited_now) begin
         bank = sums5_r.positive ? cur_r : !cur_r;
         if (!sums5_r.positive) begin
-          new_entry.deficit = sums5_r.once;
+          new_entry.deficit = once;
           new_entry.round   = round1_r;
         end
       end else if (sums5_r.once_positive) begin
         bank              = cur_r;
-        new_entry.deficit = sums5_r.above_txop ? DEF_W'(bound5_r) : sums5_r.once;
+        new_entry.deficit = sums5_r.above_txop ? DEF_W'(bound5_r) : once;
         new_entry.round   = round_r;
       end else begin
         bank              = !cur_r;
-        new_entry.deficit = sums5_r.twice;
+        new_entry.deficit = twice;
         new_entry.round   = round1_r;
       end
       new_entry.state = bank ? ST_LIST1 : ST_LIST0;
-    end else if (!credited_now && !credited_next) begin
+    end else begin
       // Old credit rounds are pulled up behind the current one, so that the
       // round counter never wraps onto them.
-      new_entry.round = older_r;
+      if (!credited_now && !credited_next) new_entry.round = older_r;
+      if (gone5_r) new_entry.deficit = '0;
     end
-
-    if (!special5_r) new_entry.back = 1'b0;
   end
 
   // ==========================================================================
-  // Lead-time check of the front
+  // Front withdrawal
   // ==========================================================================
 
+  // A front station-TID that another radio has just taken is withdrawn like
+  // one that fails the lead-time test, because its open here would fail on
+  // busy. The removal keeps its deficit and round, and the pending scan
+  // places it again.
   always_comb begin
     for (int j = 0; j < 2; j++) begin
-      logic [US_W-1:0] past_end;
-      logic [TS_W-1:0] age;
+      logic [US_W-1:0]  past_end;
+      logic [TS_W-1:0]  age;
+      logic [STA_W-1:0] sta;
+      logic             taken_elsewhere;
       past_end = i_now_us - front_r[j].end_lead;
-      age = i_tu_lead - front_r[j].head.ts;
-      fail[j]  = loaded_r[j] && ((front_r[j].twt_on && !past_end[US_W-1]) ||
-          (!front_r[j].head.lossless && i_lifetime != '0 && age > TS_W'(i_lifetime)));
+      age      = i_tu_lead - front_r[j].head.ts;
+      sta      = j == 0 ? head_r[cur_r] : second_r;
+      taken_elsewhere = 1'b0;
+      for (int q = 0; q < N_RADIO; q++) begin
+        if (i_peer_valid[q] && i_peer_sta[q] == sta && i_peer_tid[q] == front_r[j].tid) begin
+          taken_elsewhere = 1'b1;
+        end
+      end
+      fail[j] = loaded_r[j] && ((front_r[j].twt_on && !past_end[US_W-1]) ||
+          (!front_r[j].head.lossless && i_lifetime != '0 && age > TS_W'(i_lifetime)) ||
+          taken_elsewhere);
     end
+  end
+
+  // The next list's head is tested too, for the cycle of a swap
+  always_comb begin
+    logic [US_W-1:0] past_end;
+    logic [TS_W-1:0] age;
+    past_end  = i_now_us - next_front_r.end_lead;
+    age       = i_tu_lead - next_front_r.head.ts;
+    next_fail = (next_front_r.twt_on && !past_end[US_W-1]) ||
+        (!next_front_r.head.lossless && i_lifetime != '0 && age > TS_W'(i_lifetime));
   end
 
   // ==========================================================================
@@ -465,6 +534,7 @@ module aud_atf_ring
     logic       found;
     cur_nxt      = cur_r;
     early_swap   = 1'b0;
+    close_swap   = 1'b0;
     head_nxt     = head_r;
     tail_nxt     = tail_r;
     count_nxt    = count_r;
@@ -474,6 +544,11 @@ module aud_atf_ring
     front_nxt    = front_r;
     loaded_nxt   = loaded_r;
     dead_nxt     = dead_r | fail;
+
+    next_front_nxt  = next_front_r;
+    next_loaded_nxt = next_loaded_r;
+    next_second_nxt = next_second_r;
+    next_named_nxt  = next_named_r;
     take_nxt     = take_r;
     take_sta_nxt = take_sta_r;
 
@@ -541,6 +616,14 @@ module aud_atf_ring
           known_nxt     = KNOWN_W'(1);
           loaded_nxt[0] = 1'b0;
         end
+
+        // Next list head and its successor
+        if (bank != cur_r && sta5_r == head_r[bank]) begin
+          next_loaded_nxt = 1'b0;
+          next_named_nxt  = 1'b0;
+        end else if (bank != cur_r && sta5_r == next_second_r) begin
+          next_second_nxt = next5_r;
+        end
       end
 
       if (link) begin
@@ -573,10 +656,19 @@ module aud_atf_ring
             default: third_nxt = sta5_r;
           endcase
         end
+        if (bank != cur_r && count_r[bank] == '0) begin
+          next_front_nxt       = front_new;
+          next_front_nxt.entry = new_entry;
+          next_loaded_nxt      = 1'b1;
+          next_named_nxt       = 1'b0;
+        end else if (bank != cur_r && count_r[bank] == STAN_W'(1)) begin
+          next_second_nxt = sta5_r;
+          next_named_nxt  = 1'b1;
+        end
 
         // A first station for the next round while both lists are empty
         // swaps the lists at once and is presented in the next cycle.
-        if (bank != cur_r && held_r == STAN_W'(entry5_r.back) && count_r[0] == '0 && count_r[1] == '0) begin
+        if (bank != cur_r && held_r == STAN_W'(closing) && count_r[0] == '0 && count_r[1] == '0) begin
           early_swap         = 1'b1;
           cur_nxt            = bank;
           known_nxt          = KNOWN_W'(1);
@@ -584,6 +676,8 @@ module aud_atf_ring
           front_nxt[0].entry = new_entry;
           loaded_nxt         = 2'b01;
           dead_nxt           = '0;
+          next_loaded_nxt    = 1'b0;
+          next_named_nxt     = 1'b0;
         end
       end
 
@@ -602,6 +696,37 @@ module aud_atf_ring
           if (pos == 2'd0) second_nxt = next5_r;
           else third_nxt = next5_r;
         end
+      end
+
+      // The head of the next list is kept loaded with its successor, so
+      // that a swap presents it at once.
+      if (!unlink && entry5_r.state[1] && bank != cur_r && sta5_r == head_r[bank]) begin
+        if (stay) begin
+          next_front_nxt  = front_new;
+          next_loaded_nxt = 1'b1;
+          next_second_nxt = next5_r;
+          next_named_nxt  = 1'b1;
+        end
+        if (stay || special5_r) next_front_nxt.entry = new_entry;
+      end
+
+      // A close that leaves the ring's last taken station out of the current
+      // list swaps the lists in the same step, a cycle ahead of the swap
+      // rule below.
+      if (closing && !early_swap && held_r == STAN_W'(1) && !take_r &&
+          count_nxt[cur_r] == '0 && count_nxt[!cur_r] != '0) begin
+        close_swap      = 1'b1;
+        cur_nxt         = !cur_r;
+        known_nxt       = KNOWN_W'(1);
+        front_nxt[0]    = next_front_nxt;
+        loaded_nxt      = {1'b0, next_loaded_nxt};
+        dead_nxt        = {1'b0, next_loaded_nxt && next_fail};
+        if (next_loaded_nxt && next_named_nxt && count_nxt[!cur_r] >= STAN_W'(2)) begin
+          known_nxt  = KNOWN_W'(2);
+          second_nxt = next_second_nxt;
+        end
+        next_loaded_nxt = 1'b0;
+        next_named_nxt  = 1'b0;
       end
     end else if (remove_valid) begin
       entry_we    = 1'b1;
@@ -632,10 +757,17 @@ module aud_atf_ring
         loaded_nxt[0] = 1'b0;
       end
     end else if (swap) begin
-      cur_nxt    = !cur_r;
-      known_nxt  = KNOWN_W'(1);
-      loaded_nxt = '0;
-      dead_nxt   = '0;
+      cur_nxt         = !cur_r;
+      known_nxt       = KNOWN_W'(1);
+      front_nxt[0]    = next_front_r;
+      loaded_nxt      = {1'b0, next_loaded_r};
+      dead_nxt        = {1'b0, next_loaded_r && next_fail};
+      next_loaded_nxt = 1'b0;
+      next_named_nxt  = 1'b0;
+      if (next_loaded_r && next_named_r && count_r[!cur_r] >= STAN_W'(2)) begin
+        known_nxt  = KNOWN_W'(2);
+        second_nxt = next_second_r;
+      end
     end
 
     if (i_init_wr) begin
@@ -653,40 +785,44 @@ module aud_atf_ring
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cur_r      <= 1'b0;
-      head_r     <= '0;
-      tail_r     <= '0;
-      count_r    <= '0;
-      round_r    <= ROUND_W'(2);
-      round1_r   <= ROUND_W'(3);
-      round2_r   <= ROUND_W'(4);
-      older_r    <= '0;
-      second_r   <= '0;
-      third_r    <= '0;
-      known_r    <= '0;
-      loaded_r   <= '0;
-      dead_r     <= '0;
-      take_r     <= 1'b0;
-      take_sta_r <= '0;
-      held_r     <= '0;
+      cur_r         <= 1'b0;
+      head_r        <= '0;
+      tail_r        <= '0;
+      count_r       <= '0;
+      round_r       <= ROUND_W'(2);
+      round1_r      <= ROUND_W'(3);
+      round2_r      <= ROUND_W'(4);
+      older_r       <= '0;
+      second_r      <= '0;
+      third_r       <= '0;
+      known_r       <= '0;
+      loaded_r      <= '0;
+      next_loaded_r <= 1'b0;
+      next_named_r  <= 1'b0;
+      dead_r        <= '0;
+      take_r        <= 1'b0;
+      take_sta_r    <= '0;
+      held_r        <= '0;
     end else begin
-      cur_r      <= cur_nxt;
-      head_r     <= head_nxt;
-      tail_r     <= tail_nxt;
-      count_r    <= count_nxt;
-      second_r   <= second_nxt;
-      third_r    <= third_nxt;
-      known_r    <= known_nxt;
-      loaded_r   <= loaded_nxt;
-      dead_r     <= dead_nxt;
-      take_r     <= take_nxt;
-      take_sta_r <= take_sta_nxt;
+      cur_r         <= cur_nxt;
+      head_r        <= head_nxt;
+      tail_r        <= tail_nxt;
+      count_r       <= count_nxt;
+      second_r      <= second_nxt;
+      third_r       <= third_nxt;
+      known_r       <= known_nxt;
+      loaded_r      <= loaded_nxt;
+      next_loaded_r <= next_loaded_nxt;
+      next_named_r  <= next_named_nxt;
+      dead_r        <= dead_nxt;
+      take_r        <= take_nxt;
+      take_sta_r    <= take_sta_nxt;
       if (!valid5_r && remove_take && remove_valid) begin
         held_r <= held_r + 1'b1;
-      end else if (valid5_r && !special5_r && entry5_r.back) begin
+      end else if (valid5_r && closing) begin
         held_r <= held_r - 1'b1;
       end
-      if (swap || early_swap) begin
+      if (swap || early_swap || close_swap) begin
         round_r  <= round1_r;
         round1_r <= round2_r;
         round2_r <= round2_r + 1'b1;
@@ -696,7 +832,9 @@ module aud_atf_ring
   end
 
   always_ff @(posedge i_clk) begin
-    front_r <= front_nxt;
+    front_r       <= front_nxt;
+    next_front_r  <= next_front_nxt;
+    next_second_r <= next_second_nxt;
   end
 
   // ==========================================================================
@@ -743,6 +881,10 @@ module aud_atf_ring
                  (!loaded_r[1] || (known_r == KNOWN_W'(2) && count >= STAN_W'(3)))) begin
       load_req = 1'b1;
       load_for = second_r;
+    end else if (count_r[!cur_r] != '0 && (!next_loaded_r || !next_named_r &&
+                 count_r[!cur_r] >= STAN_W'(2))) begin
+      load_req = 1'b1;
+      load_for = head_r[!cur_r];
     end
   end
 
@@ -836,6 +978,21 @@ module aud_atf_ring
   a_close_taken :
   assert property (@(posedge i_clk) !i_rst_n || (!(valid5_r && special5_r && kind5_r == JOB_CLOSE) || entry5_r.state == ST_TAKEN))
   else $error("aud_atf_ring: close for a station not taken");
+
+  // Station of the prefetched next head
+  logic [STA_W-1:0] next_sta_r;
+
+  always_ff @(posedge i_clk) begin
+    if (valid5_r && bank != cur_r && ((link && count_r[bank] == '0) ||
+                                      (stay && sta5_r == head_r[bank]))) begin
+      next_sta_r <= sta5_r;
+    end
+  end
+
+  a_next_head :
+  assert property (@(posedge i_clk) !i_rst_n || (!next_loaded_r || (count_r[!cur_r] != '0 &&
+      next_sta_r == head_r[!cur_r])))
+  else $error("aud_atf_ring: prefetched record is not the next list's head");
 
   a_head_front :
   assert property (@(posedge i_clk) !i_rst_n || (!(valid5_r && unlink && sta5_r == head_r[bank] && bank == cur_r &&
