@@ -816,7 +816,11 @@ at a time (section 10.4). A batch uses the values in force when it was opened.
 A commit is used by every batch whose request handshake comes 16 cycles or more
 after the commit's APB access, and by the validation of every descriptor whose
 ingress handshake comes 16 cycles or more after it. This holds for radio mask
-changes too.
+changes too. The one exception is a TWT commit that ends the current service
+period of a station that is linked on a ring: it takes effect when the
+scheduler evaluates the station again, within the settle bound (section 7.6),
+because the recheck at batch open sees only the committed ``TWT_START`` and
+refuses only a period that has not started.
 
 8.2 Sleep
 ---------
