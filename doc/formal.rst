@@ -187,7 +187,7 @@ fails ``a_cmd_room`` at step 14, when the 8-entry commit queue of
 ==========
 
 ``make formal`` runs ``formal/run``. It starts every ``*.sby`` job in
-``formal/``, four at a time (``FORMAL_JOBS``), each limited to 540 s
+``formal/``, four at a time (``FORMAL_JOBS``), each limited to 1,200 s
 (``FORMAL_TIME_LIMIT``). A job that does not end in PASS (a failed, unknown or
 timed-out proof) fails the target. Each job leaves its log and any trace in
 ``build/formal/<job>/``.
