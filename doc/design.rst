@@ -183,11 +183,15 @@ lossless head or send-pointer frame is older than ``LIFETIME``, because a peek
 does not show overdue data behind a lossless head. A queue whose head a lane
 skipped is peeked ahead of the posted queues and opened when it holds a
 backlog, whatever the ``LIFETIME``, to release a head that was marked before
-``LIFETIME`` was cleared or raised. The read stops at the first
-new data frame that has not expired, because new frames are in admission
-order. A waiting peek takes the next grant of the queue-state pipeline after
-one cycle, so a pass over ``NUM_STA`` stations takes at most 16 x ``NUM_STA``
-cycles, and 8 x ``NUM_STA`` when the pipeline is otherwise idle, plus one cycle
+``LIFETIME`` was cleared or raised. Such a forced peek never follows another
+one, because lanes can skip marked heads faster than the sweep visits them,
+and posted queues and the pass would otherwise wait for as long as the skips
+last. The read stops at the first new data frame that is neither released
+nor overdue, because new frames are in admission order. A marked frame past
+the released prefix therefore ends the read too. A waiting peek takes the
+next grant of the queue-state pipeline after one cycle, so a pass over
+``NUM_STA`` stations takes at most 16 x ``NUM_STA`` cycles, and 8 x ``NUM_STA``
+when the pipeline is otherwise idle, plus one cycle
 per posted queue and about 13 + F cycles per queue opened, where F is the
 number of frames read. A lane judges expiry and the TWT lead rule against the
 time it latched when it accepted the request.

@@ -102,6 +102,8 @@ module aud_agg_sweep
   logic                       e1_forced_r;
   logic                       force_valid_r;
   queue_t                     force_queue_r;
+  logic                       force_take;
+  logic                       last_forced_r;
   logic                       peek_forced_r;
   logic                       head_forced;
   logic                       skip_in_range;
@@ -176,20 +178,31 @@ module aud_agg_sweep
   // in both FIFOs, because a response pulse cannot wait.
   assign peek_load = i_init_done && (!o_peek_valid || i_peek_ready)
                    && (inflight_r != PCW'(PEEK_DEPTH));
-  assign post_take = peek_load && post_valid && !force_valid_r;
+  assign post_take = peek_load && post_valid && !force_take;
 
   // A head marked by an earlier pass stays expired after LIFETIME is cleared,
   // but its age no longer opens the queue. A lane that skips such a head
   // forces a visit, which releases it.
   assign skip_in_range = i_skip_valid && i_skip_queue[QUEUE_W-1:TID_W] <= last_sta_r;
 
+  // A forced peek never follows another one. Lanes can skip marked heads
+  // faster than the sweep visits them, and forced peeks alone would then
+  // keep posted queues and the pass waiting for as long as the skips last.
+  assign force_take = force_valid_r && !last_forced_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       force_valid_r <= 1'b0;
-    end else if (peek_load && force_valid_r) begin
-      force_valid_r <= 1'b0;
-    end else if (skip_in_range) begin
-      force_valid_r <= 1'b1;
+      last_forced_r <= 1'b0;
+    end else begin
+      if (peek_load && force_take) begin
+        force_valid_r <= 1'b0;
+      end else if (skip_in_range) begin
+        force_valid_r <= 1'b1;
+      end
+      if (peek_load) begin
+        last_forced_r <= force_take;
+      end
     end
     if (!force_valid_r && skip_in_range) begin
       force_queue_r <= i_skip_queue;
@@ -208,7 +221,7 @@ module aud_agg_sweep
         o_peek_valid <= 1'b0;
       end
       inflight_r <= inflight_r + PCW'(peek_load) - PCW'(pop);
-      if (peek_load && !post_valid && !force_valid_r) begin
+      if (peek_load && !post_valid && !force_take) begin
         if (next_r[TID_W-1:0] == '1 && next_r[QUEUE_W-1:TID_W] >= last_sta_r) begin
           next_r <= '0;
         end else begin
@@ -221,8 +234,8 @@ module aud_agg_sweep
   always_ff @(posedge i_clk) begin
     last_sta_r <= STA_W'(i_num_sta - 1'b1);
     if (peek_load) begin
-      o_peek_queue  <= force_valid_r ? force_queue_r : post_valid ? post_queue : next_r;
-      peek_forced_r <= force_valid_r;
+      o_peek_queue  <= force_take ? force_queue_r : post_valid ? post_queue : next_r;
+      peek_forced_r <= force_take;
     end
   end
 
@@ -420,8 +433,10 @@ module aud_agg_sweep
   // ==========================================================================
 
   // New frames are in admission order, so the scan stops at the first new
-  // data frame within its lifetime. An empty snapshot has no last beat, so
-  // the info alone ends the scan.
+  // data frame that is neither released nor overdue. A marked frame past the
+  // released prefix needs nothing more, so it ends the scan as well, which
+  // keeps a visit to a queue of marked frames as short as its release. An
+  // empty snapshot has no last beat, so the info alone ends the scan.
   assign accept = i_rd_valid && o_rd_ready;
   assign o_rd_ready = (state_r == W_SCAN) && !last_in_r && !stop_r
                     && (!beat_valid_r || !(need_mark && o_mark_valid));
@@ -431,7 +446,7 @@ module aud_agg_sweep
   assign expired = (beat_slot_r.cls == CLASS_DATA) && (beat_slot_r.expired || overdue);
   assign take = in_prefix_r && expired && (expired_r != EXP_W'(SWEEP_MAX));
   assign need_mark = !take && overdue && !beat_slot_r.expired;
-  assign young = !beat_retry_r && (beat_slot_r.cls == CLASS_DATA) && !expired;
+  assign young = !beat_retry_r && (beat_slot_r.cls == CLASS_DATA) && !overdue && !take;
   assign beat_go   = beat_valid_r && !stop_r && (state_r == W_SCAN)
                    && !(need_mark && o_mark_valid && !i_mark_ready);
 

@@ -236,7 +236,7 @@ def predict_read(snapshot, ssn, next_sn, win, lifetime, now_tu, budget_first, bu
 def predict_sweep(snapshot, lifetime, now_tu):
     """Expired prefix (retries, fresh, last new pointer, count) and pointers to mark.
 
-    The scan ends at the first new data frame that has not expired.
+    The scan ends at the first new data frame that is neither released nor overdue.
     """
     used_retries = used_fresh = last_new = count = 0
     marks = []
@@ -254,7 +254,7 @@ def predict_sweep(snapshot, lifetime, now_tu):
         in_prefix = False
         if is_overdue(frame, lifetime, now_tu) and not frame.expired:
             marks.append(frame.ptr)
-        if not retry and frame.cls == CLASS_DATA and not expired:
+        if not retry and frame.cls == CLASS_DATA and not is_overdue(frame, lifetime, now_tu):
             break
     return used_retries, used_fresh, last_new, count, marks
 

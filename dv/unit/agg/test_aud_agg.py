@@ -14,9 +14,9 @@ from unit.agg.agg_model import (
     AC_CFG, BATCH_REC, BATCH_REQ, CAND, CLASS_DATA, CLASS_EAPOL, CLASS_MGMT, COMMIT, DEF_UPD,
     EMPTY, HEAD, LEAD_US, MPDU, MPDU_HDR, N_AC, N_CAND, N_CTX, N_RADIO, OP_BUDGET, OPEN_RSP, PEEK,
     RCP_OP, RD_BEAT, RD_INFO, RECIP, RSN_DISABLED, RSN_EXPIRED, RSN_NO_STATION, SENT, SN_MOD,
-    STA_WR, TXOP_MAX, WIN_SIZE, Frame, Queue, airtime, budget_bytes, deficit_span, field_of,
-    head_of, is_expired, lossless, pack_array, predict_read, predict_sweep, recheck, recip_of,
-    sweep_judgement, tid_to_ac)
+    STA_WR, SWEEP_MAX, TXOP_MAX, WIN_SIZE, Frame, Queue, airtime, budget_bytes, deficit_span,
+    field_of, head_of, is_expired, lossless, pack_array, predict_read, predict_sweep, recheck,
+    recip_of, sweep_judgement, tid_to_ac)
 
 CLOCK_NS = 2
 FORCED = "forced"
@@ -552,8 +552,6 @@ class Bench:
                 wanted, forced = self.exp_opens.popleft()
                 self.expect("sweep open queue", index, wanted)
                 self.forced_opens += forced
-            if ok:
-                self.skipped.discard(index)
         else:
             lane = self.lanes[c]
             attempt = lane.current
@@ -967,6 +965,9 @@ def random_scene(bench, stations_per_radio=4, requests=30):
 
 # Simulated-time watchdog of every test, four times its longest run
 WATCHDOG_US = 100
+STORM_FRAMES = 1000
+STORM_POST_AT = 10000
+STORM_POST_BOUND = 2 * (16 + 2 * (SWEEP_MAX + 1)) + 8
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
@@ -1220,6 +1221,65 @@ async def test_sweep_skip(dut):
     assert bench.forced_opens == 1, f"{bench.forced_opens} sweep opens forced by a skip"
     assert not any(frame.expired for frame in queue.fresh), "marked head left in the queue"
     assert len(queue.fresh) == 3
+
+
+@cocotb.test(timeout_time=4 * WATCHDOG_US, timeout_unit="us")
+async def test_sweep_skip_storm(dut):
+    """Lanes skipping marked heads all the time leave a posted queue its turn.
+
+    Six stations hold 1,000 marked BE frames each with LIFETIME cleared, and the
+    three lanes take them again after every skip. A queue with an expired BK
+    head is posted meanwhile. A forced peek never follows another one, so at
+    most one goes ahead of the post, and each peek waits for no more than the
+    visit in front of it. A visit ends after 64 released frames and the frame
+    that stops the scan, which gives STORM_POST_BOUND. Forced peeks used to
+    take every peek while skips kept coming, and in soak seeds 3 and 4 a
+    posted queue was never peeked again.
+    """
+    bench = Bench(dut, seed=9, ready=1.0, sweep=True, num_sta=8)
+    bench.ac_cfg[0]["lifetime"] = 50
+    stations = list(range(6))
+    for sta in stations:
+        bench.station(sta % N_RADIO, sta)
+        fill(bench, sta << 3, STORM_FRAMES, length=(60, 200), age=200, expired=STORM_FRAMES)
+    bench.station(0, 7)
+    victim = 7 << 3 | 1
+    fill(bench, victim, 5, age=200)
+    await bench.start()
+    for r in range(N_RADIO):
+        bench.request(r, 1, TXOP_MAX)
+
+    # Every lane keeps a marked head in front of it
+    turn = 0
+    posted_at = None
+    peeked_at = None
+    for _ in range(60000):
+        await bench.cycles(1)
+        if bench.errors:
+            break
+        for r in range(N_RADIO):
+            while len(bench.cands[r][1]) < N_CAND:
+                bench.candidate(r, 1, stations[turn % len(stations)], 0)
+                turn += 1
+        if posted_at is None and bench.cycle > STORM_POST_AT:
+            bench.posts.append(victim)
+            posted_at = bench.cycle
+        if posted_at is not None:
+            peeked_at = next((cycle for cycle, index in bench.peek_log
+                              if index == victim and cycle >= posted_at), None)
+            if peeked_at is not None:
+                break
+    for r in range(N_RADIO):
+        for ac in range(N_AC):
+            bench.cands[r][ac].clear()
+    await bench.drain()
+    assert not bench.errors, f"{len(bench.errors)} errors, first: {bench.errors[0]}"
+    assert peeked_at is not None, f"posted queue not peeked in {bench.cycle - posted_at} cycles"
+    delay = peeked_at - posted_at
+    dut._log.info(f"posted queue peeked {delay} cycles after its post, "
+                  f"{bench.forced_opens} sweep opens forced by a skip")
+    assert bench.forced_opens > 0, "no sweep open forced by a skip"
+    assert delay <= STORM_POST_BOUND, f"posted queue peeked {delay} cycles after its post"
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
