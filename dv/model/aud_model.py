@@ -1182,10 +1182,16 @@ class Model:
                 self._recount(frame)
         if limited:
             entry = (batch.radio, batch.sta, batch.tid, queue.window_start())
-            if any(frame.expect == {RETRY_LIMIT} for frame in limited):
+            # A frame at only one of the limits in force may have been released,
+            # and the window start then leaves it out
+            unsure = tuple(frame for frame in limited if frame.expect != {RETRY_LIMIT})
+            if any(frame.expect == {RETRY_LIMIT} for frame in limited) and not unsure:
                 self.bars_expected.append(entry)
             else:
                 self.bars_optional.append(entry)
+            if unsure:
+                self.bars_optional.append((batch.radio, batch.sta, batch.tid,
+                                           queue.window_start(without=unsure)))
 
         # A delete running flushes what the completion put back
         if deleting:
