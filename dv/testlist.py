@@ -218,6 +218,8 @@ TESTS += [
 TESTS += [
     top_test("top_stress_cases", "test_top_stress", seed=90, timeout=900,
              plusargs=("+stress=cases",)),
+    top_test("top_stress_directed", "test_top_stress", seed=91, timeout=900,
+             plusargs=("+stress=directed",)),
 ]
 
 # Soak seeds, listed only for make soak

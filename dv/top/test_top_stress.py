@@ -3,19 +3,31 @@
 # ============================================================================
 
 import time
+from collections import Counter
 from dataclasses import replace
 
 import cocotb
 from cocotb.triggers import Timer
 
 from model.aud_model import APB_SLACK, StationConfig
-from model.records import BE, BK, DATA, DROPPED, INVALID, MGMT, N_RADIO, VI
+from model.records import BE, BK, DATA, DROPPED, EXPIRED, INVALID, MGMT, N_RADIO, VI, VO
 from tb import regs
 from tb.env import CLOCK_NS, start_env
 from tb.stress import Settings, Stress, trace_queue
 
 # +stress=random for the seeds, +stress=cases for the reduced cases
 SELECTED = cocotb.plusargs.get("stress")
+
+# Marked heads against an expired queue
+NUM_STA_MARKED  = 32
+MARKED_STATIONS = tuple(range(1, 17))
+MARKED_TIDS     = (4, 5)
+MARKED_RUNS     = 8
+MARKED_RUN      = 32
+MARK_WAIT       = 30000
+VICTIM          = 31
+VICTIM_FRAMES   = 20
+VICTIM_WAIT     = 20000
 
 
 def stress_test(group):
@@ -333,3 +345,130 @@ async def enable_commit_against_validation(dut):
     assert early >= -APB_SLACK, f"a descriptor accepted {-early} cycles before the commit" \
                                 f" was admitted"
     assert not errors, f"{len(errors)} model errors, first: {errors[0]}"
+
+
+# ============================================================================
+# Directed cases of the soak findings
+# ============================================================================
+
+
+@stress_test("directed")
+async def marked_heads_against_expired_queue(dut):
+    """Lanes skipping marked heads must not keep an expired queue from the sweep.
+
+    Sixteen sleeping stations hold 8 runs of one management frame and 31 VI
+    data frames on each VI TID. With LIFETIME 1 the aging sweep marks every
+    data frame, then LIFETIME is cleared and the stations wake. Each
+    management frame is sent and the marked frame behind it is skipped, so
+    the lanes skip on every VI queue in turn. The BK frames of a sleeping
+    station expire meanwhile, and only a posted or a pass visit can release
+    them, which must happen within VICTIM_WAIT cycles of their enqueue.
+    """
+    env = await start_env(dut, watchdog_cycles=2000000)
+    await env.set_num_sta(NUM_STA_MARKED)
+    await env.set_tick_div(1)
+    await env.configure_ac(VI, lifetime=1)
+    await env.configure_ac(BK, lifetime=1)
+    sleeping = dict(enable=True, radios=0b111, sleep=True, max_bytes=(1 << 24) - 1,
+                    max_mpdus=1024, win=(2,) * 8)
+    for sta in MARKED_STATIONS + (VICTIM,):
+        await env.configure_station(sta, StationConfig(**sleeping))
+        await env.set_rates(sta, 4000)
+
+    # Every VI data frame overdue and marked behind a management frame
+    for _ in range(MARKED_RUNS):
+        for sta in MARKED_STATIONS:
+            for tid in MARKED_TIDS:
+                env.send(sta, tid, 60, MGMT)
+                for _ in range(MARKED_RUN - 1):
+                    env.send(sta, tid, 60)
+    await env.ingress_idle()
+    await env.wait_cycles(MARK_WAIT)
+    await env.configure_ac(VI, lifetime=0)
+    for sta in MARKED_STATIONS:
+        await env.configure_station(sta, StationConfig(**{**sleeping, "sleep": False}))
+    await env.start_radios(acs=(VI,), txop=(40000, 40000), gap=(0, 4), loss=0.0,
+                           delay=(10, 100))
+
+    # BK frames that expire while the lanes skip
+    victims = [env.send(VICTIM, 1, 100) for _ in range(VICTIM_FRAMES)]
+    await env.ingress_idle()
+    start = env.cycle
+    frames = [env.model.frames[desc.cookie] for desc in victims]
+    while any(frame.returned_cycle is None for frame in frames):
+        if env.cycle - start > VICTIM_WAIT:
+            break
+        await env.wait_cycles(100)
+    queued = sum(frame.returned_cycle is None for frame in frames)
+    latest = max((frame.returned_cycle for frame in frames if frame.returned_cycle is not None),
+                 default=None)
+    marked_left = sum(1 for frame in env.model.frames.values()
+                      if frame.desc.sta in MARKED_STATIONS and frame.returned_cycle is None)
+    env.report("expired BK queue during skips of marked VI heads", [
+        ("BK frames queued at cycle", start),
+        ("last BK frame returned at", latest if latest is not None else "never"),
+        ("BK frames still queued", queued),
+        ("VI frames still queued then", marked_left),
+    ])
+
+    await env.configure_station(VICTIM, StationConfig(**{**sleeping, "sleep": False}))
+    await env.start_radios(acs=(BK, BE, VI, VO), txop=(40000, 40000), gap=(0, 4), loss=0.0,
+                           delay=(10, 100))
+    await env.drain(limit=1000000)
+    await env.check_quiescent()
+    assert not queued, f"{queued} of {VICTIM_FRAMES} expired BK frames still queued" \
+                       f" {VICTIM_WAIT} cycles after they were sent"
+
+
+@stress_test("directed")
+async def retry_limit_lowered_at_completion(dut):
+    """A retry limit lowered just before a completion releases the frame at the new limit.
+
+    A VI frame fails twice under RETRY_LIMIT 3, and the limit drops to 2 in
+    the cycles before the second completion arrives. The block may apply
+    either limit, and with the new one it returns the frame as RETRY_LIMIT and
+    asks for a BlockAckReq whose window start leaves the frame out. Soak seed
+    1 stopped on such a request, which the model did not allow for.
+    """
+    env = await start_env(dut, watchdog_cycles=400000)
+    await env.configure_ac(VI, retry=3, lifetime=0)
+    await env.configure_station(6, StationConfig(enable=True, radios=0b001, max_bytes=1 << 20,
+                                                 max_mpdus=64))
+    await env.set_rates(6, 4000)
+    for _ in range(3):
+        env.send(6, 4, 200)
+    await env.ingress_idle()
+    await env.cycles(80)
+    radio = env.radios[0]
+
+    _, _, batch = await radio.request_batch(VI, 60000)
+    first = batch.sns[0]
+    radio.complete(batch, lost={first}, ssn=first)
+    await radio.ba.wait()
+    await env.cycles(200)
+
+    # The commit is staged, so that its write lands a few cycles before the completion
+    _, _, batch = await radio.request_batch(VI, 60000)
+    assert batch.sns[0] == first, f"retry of SN {first} not first in the batch {batch.sns}"
+    cfg = replace(env.model.ac_cfg[VI].now, retry=2)
+    for address, value in ((regs.AC_TXOP, cfg.txop), (regs.AC_QUANTUM, cfg.quantum),
+                           (regs.AC_LIFETIME, cfg.lifetime), (regs.AC_RETRY, cfg.retry),
+                           (regs.AC_ALPHA, cfg.alpha & 0xF)):
+        await env.write(address, value)
+    committed = await env.write(regs.AC_CMD, VI | regs.AC_COMMIT)
+    env.model.ac_commit(VI, cfg, committed, False)
+    radio.complete(batch, lost={first}, ssn=first)
+    await radio.ba.wait()
+    await env.cycles(400)
+
+    frame = next(frame for frame in env.model.frames.values() if frame.desc.sta == 6
+                 and frame.sn == first)
+    env.report("retry limit lowered at a completion", [
+        ("SN of the failed frame", first),
+        ("its status", frame.status),
+        ("BlockAckReq requests", [entry[3] for entry in env.model.bars_seen]),
+    ])
+    radio.configure(acs=(VI,), txop=(60000, 60000), loss=0.0)
+    radio.start()
+    await env.drain(limit=100000)
+    await env.check_quiescent()
