@@ -1141,6 +1141,7 @@ class Model:
         deleting = self.deleting(batch.sta, cycle)
         limits = [cfg.retry for cfg in self.ac_cfg[batch.ac].during(cycle - STA_SETTLE, cycle)]
         failed = []
+        unsure = []
         for frame in batch.frames:
             acked = False
             if beats:
@@ -1161,6 +1162,7 @@ class Model:
                     frame.expect = {RETRY_LIMIT}
                 elif True in at_limit:
                     frame.expect = frame.expect | {RETRY_LIMIT}
+                    unsure.append(frame)
             self._recount(frame)
         queue.inflight = None
         queue.busy_until = cycle + BUSY_SLACK + WALK_PER_FRAME * len(batch.frames)
@@ -1174,18 +1176,19 @@ class Model:
         for frame in failed:
             queue.retries.append(frame)
         queue.retries.sort(key=lambda frame: frame.send_key)
+        # A frame at only one of the limits in force stays a retry, and may have
+        # been released, so the window start with and without it are allowed
         limited = [frame for frame in failed if RETRY_LIMIT in frame.expect]
-        for frame in limited:
-            if frame.expect == {RETRY_LIMIT}:
-                queue.retries.remove(frame)
-                frame.state = RELEASING
-                self._recount(frame)
+        certain = [frame for frame in limited
+                   if frame.expect == {RETRY_LIMIT} and frame not in unsure]
+        unsure = tuple(frame for frame in limited if frame not in certain)
+        for frame in certain:
+            queue.retries.remove(frame)
+            frame.state = RELEASING
+            self._recount(frame)
         if limited:
             entry = (batch.radio, batch.sta, batch.tid, queue.window_start())
-            # A frame at only one of the limits in force may have been released,
-            # and the window start then leaves it out
-            unsure = tuple(frame for frame in limited if frame.expect != {RETRY_LIMIT})
-            if any(frame.expect == {RETRY_LIMIT} for frame in limited) and not unsure:
+            if certain and not unsure:
                 self.bars_expected.append(entry)
             else:
                 self.bars_optional.append(entry)
@@ -1227,11 +1230,20 @@ class Model:
         completion can wait long in the radio stream before that.
         """
         self._note_accepted(cycle)
-        for batch, failed, _, _ in self.open_completions:
+
+        # A frame that failed in two open completions belongs to the later one
+        latest = {}
+        for entry in self.open_completions:
+            for frame in entry[1]:
+                latest[id(frame)] = entry
+        for entry in self.open_completions:
+            batch, failed = entry[0], entry[1]
             if batch.ac != ac:
                 continue
             queue = self.queue(batch.sta, batch.tid)
             for frame in failed:
+                if latest[id(frame)] is not entry:
+                    continue
                 at_limit = frame.failures >= limit
                 if frame.state == RETRY and at_limit and RETRY_LIMIT not in frame.expect:
                     frame.expect = frame.expect | {RETRY_LIMIT}
@@ -1243,14 +1255,14 @@ class Model:
                                                queue.window_start(without=limited)))
                 elif frame.state == RELEASING and frame.expect == {RETRY_LIMIT} and \
                         not at_limit:
-                    entry = (batch.radio, batch.sta, batch.tid, queue.window_start())
+                    request = (batch.radio, batch.sta, batch.tid, queue.window_start())
                     queue.retries.append(frame)
                     queue.retries.sort(key=lambda other: other.send_key)
                     frame.state = RETRY
                     self._recount(frame)
-                    if entry in self.bars_expected:
-                        self.bars_expected.remove(entry)
-                        self.bars_optional.append(entry)
+                    if request in self.bars_expected:
+                        self.bars_expected.remove(request)
+                        self.bars_optional.append(request)
                     self.bars_optional.append((batch.radio, batch.sta, batch.tid,
                                                queue.window_start()))
 
