@@ -150,7 +150,10 @@ Empty batches (3.3, 5.2)       ``top_review`` (``dr09_empty_reasons``),        `
 Lifetime, aging sweep (5.3)    ``agg_unit`` (``test_sweep``), ``top_review``   ``c_status_expired``,
                                (``dr08_expiry_in_flight``),                    ``c_stop_expired``,
                                ``top_plan_cases``
-                               (``eapol_ahead_of_expired_data``)
+                               (``eapol_ahead_of_expired_data``),
+                               ``agg_unit`` (``test_sweep_skip_storm``),
+                               ``top_stress_directed``
+                               (``marked_heads_against_expired_queue``)
 Batch tag (5.4)                ``top_plan_cases``
                                (``cx_repeat_after_empty_batches``),
                                ``top_reset`` (``reset_mid_traffic``)
@@ -162,7 +165,9 @@ Window start (6.3)             ``bat_unit`` (``retries_cut_then_loss``),
 BlockAckReq (6.4)              ``bat_unit`` (``retry_limit_and_bar``),         ``c_retry_limit_bar``,
                                ``top_plan_cases``                              ``c_status_retry_limit``
                                (``expired_retry_bar_lane``,
-                               ``expired_retry_bar_sweep``)
+                               ``expired_retry_bar_sweep``),
+                               ``top_stress_directed``
+                               (``retry_limit_raised_at_completion``)
 Airtime correction (6.5)       ``rcp_unit`` (``airtime_accuracy``),            ``c_rate_in_flight``
                                ``top_target_airtime``, ``top_corners``
                                (``rate_update_in_flight``)

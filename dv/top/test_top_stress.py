@@ -10,7 +10,8 @@ import cocotb
 from cocotb.triggers import Timer
 
 from model.aud_model import APB_SLACK, StationConfig
-from model.records import BE, BK, DATA, DROPPED, EXPIRED, INVALID, MGMT, N_RADIO, VI, VO
+from model.records import (BE, BK, DATA, DROPPED, EXPIRED, INVALID, MGMT, N_RADIO,
+                           STATUS_NAME, VI, VO)
 from tb import regs
 from tb.env import CLOCK_NS, start_env
 from tb.stress import Settings, Stress, trace_queue
@@ -421,17 +422,18 @@ async def marked_heads_against_expired_queue(dut):
 
 
 @stress_test("directed")
-async def retry_limit_lowered_at_completion(dut):
-    """A retry limit lowered just before a completion releases the frame at the new limit.
+async def retry_limit_raised_at_completion(dut):
+    """A retry limit raised just before a completion may keep a frame at the old limit.
 
-    A VI frame fails twice under RETRY_LIMIT 3, and the limit drops to 2 in
-    the cycles before the second completion arrives. The block may apply
-    either limit, and with the new one it returns the frame as RETRY_LIMIT and
-    asks for a BlockAckReq whose window start leaves the frame out. Soak seed
-    1 stopped on such a request, which the model did not allow for.
+    A VI frame fails twice, and RETRY_LIMIT goes from 2 to 3 in the cycles
+    before the second completion arrives. The block may apply either limit,
+    and with the new one it keeps the frame and sends it again. The model
+    used to take a frame at only one of the limits as released whenever it
+    had no other outcome pending, and then waited for a BlockAckReq that
+    never came, as in stress seed 4 with the current aging sweep.
     """
     env = await start_env(dut, watchdog_cycles=400000)
-    await env.configure_ac(VI, retry=3, lifetime=0)
+    await env.configure_ac(VI, retry=2, lifetime=0)
     await env.configure_station(6, StationConfig(enable=True, radios=0b001, max_bytes=1 << 20,
                                                  max_mpdus=64))
     await env.set_rates(6, 4000)
@@ -450,7 +452,7 @@ async def retry_limit_lowered_at_completion(dut):
     # The commit is staged, so that its write lands a few cycles before the completion
     _, _, batch = await radio.request_batch(VI, 60000)
     assert batch.sns[0] == first, f"retry of SN {first} not first in the batch {batch.sns}"
-    cfg = replace(env.model.ac_cfg[VI].now, retry=2)
+    cfg = replace(env.model.ac_cfg[VI].now, retry=3)
     for address, value in ((regs.AC_TXOP, cfg.txop), (regs.AC_QUANTUM, cfg.quantum),
                            (regs.AC_LIFETIME, cfg.lifetime), (regs.AC_RETRY, cfg.retry),
                            (regs.AC_ALPHA, cfg.alpha & 0xF)):
@@ -463,12 +465,68 @@ async def retry_limit_lowered_at_completion(dut):
 
     frame = next(frame for frame in env.model.frames.values() if frame.desc.sta == 6
                  and frame.sn == first)
-    env.report("retry limit lowered at a completion", [
-        ("SN of the failed frame", first),
-        ("its status", frame.status),
-        ("BlockAckReq requests", [entry[3] for entry in env.model.bars_seen]),
-    ])
     radio.configure(acs=(VI,), txop=(60000, 60000), loss=0.0)
     radio.start()
     await env.drain(limit=100000)
+    env.report("retry limit raised at a completion", [
+        ("SN of the failed frame", first),
+        ("its status", STATUS_NAME[frame.status]),
+        ("BlockAckReq requests", [entry[3] for entry in env.model.bars_seen]),
+    ])
+    await env.check_quiescent()
+
+
+@stress_test("directed")
+async def retry_limit_raised_after_repeat_failure(dut):
+    """A retry limit raised after a second failure on another radio keeps the frame.
+
+    A VI frame fails on radio 0, then again on radio 1, where it reaches
+    RETRY_LIMIT 2. The limit goes to 3 in the cycles after the second
+    completion is queued, so the block applies 3 and keeps the frame. Both
+    completions are still open in the model when the limit changes, and the
+    model used to put the frame back under the first one, on radio 0, and
+    then waited for the BlockAckReq of the second, as in stress seed 4 with
+    the current aging sweep.
+    """
+    env = await start_env(dut, watchdog_cycles=400000)
+    await env.configure_ac(VI, retry=2, lifetime=0)
+    await env.configure_station(6, StationConfig(enable=True, radios=0b011, max_bytes=1 << 20,
+                                                 max_mpdus=64))
+    await env.set_rates(6, 4000)
+    for _ in range(3):
+        env.send(6, 4, 200)
+    await env.ingress_idle()
+    await env.cycles(80)
+
+    _, _, batch = await env.radios[0].request_batch(VI, 60000)
+    first = batch.sns[0]
+    env.radios[0].complete(batch, lost={first}, ssn=first)
+    await env.radios[0].ba.wait()
+    await env.cycles(200)
+
+    # The commit is staged, so that its write lands a few cycles after the completion
+    _, _, batch = await env.radios[1].request_batch(VI, 60000)
+    assert batch.sns[0] == first, f"retry of SN {first} not first in the batch {batch.sns}"
+    cfg = replace(env.model.ac_cfg[VI].now, retry=3)
+    for address, value in ((regs.AC_TXOP, cfg.txop), (regs.AC_QUANTUM, cfg.quantum),
+                           (regs.AC_LIFETIME, cfg.lifetime), (regs.AC_RETRY, cfg.retry),
+                           (regs.AC_ALPHA, cfg.alpha & 0xF)):
+        await env.write(address, value)
+    env.radios[1].complete(batch, lost={first}, ssn=first)
+    committed = await env.write(regs.AC_CMD, VI | regs.AC_COMMIT)
+    env.model.ac_commit(VI, cfg, committed, False)
+    await env.radios[1].ba.wait()
+    await env.cycles(400)
+
+    frame = next(frame for frame in env.model.frames.values() if frame.desc.sta == 6
+                 and frame.sn == first)
+    for radio in env.radios[:2]:
+        radio.configure(acs=(VI,), txop=(60000, 60000), loss=0.0)
+        radio.start()
+    await env.drain(limit=100000)
+    env.report("retry limit raised after a repeated failure", [
+        ("SN of the failed frame", first),
+        ("its status", STATUS_NAME[frame.status]),
+        ("BlockAckReq requests", [entry[3] for entry in env.model.bars_seen]),
+    ])
     await env.check_quiescent()
