@@ -139,18 +139,27 @@ Each line gives the issue and its reason. Tests marked as known issues in
 - A lane that skips a head the aging sweep marked expired forces a sweep
   visit of its queue, which releases it whatever the `LIFETIME`. A skip that
   meets another forced visit still waiting is dropped and relies on the lane
-  skipping again when the station is next presented.
+  skipping again when the station is next presented, and forced visits take
+  at most every other peek of the sweep.
 - `cx_relink_race` (`top_plan_cases`) expects a batch of two frames and gets
   one, because the station's deficit cuts the batch at the first MPDU. The
   test or the deficit rule must be settled. It passed on the previous
   scheduler.
-- `make soak` (started on 2026-12-20, on this RTL) found a hang that is not
-  yet traced. In seeds 3 and 4 the queued frames of one station-TID (station
-  34 TID 6, station 144 TID 1) are never sent, and 16,763 and 3,828
-  descriptors are still held 400,000 cycles into the drain. Seed 1 stops on
-  the model's BlockAckReq check after a retry-limit change. Seed 2 returned
-  its first 75,905 descriptors exactly once and was still running when this
-  was written.
+- `make soak` on 2026-12-20 found a hang in seeds 3 and 4, since fixed. Lanes
+  that skipped heads the aging sweep had marked before `LIFETIME` was cleared
+  forced one sweep visit after another, and each forced visit read on through
+  every marked frame of its queue. Posted queues and the pass then got no
+  peek, so a queue withheld for an expired head was never released. A forced
+  peek now never follows another one, and the read ends at a marked frame
+  past the released prefix (`agg_unit`, `test_sweep_skip_storm`). Seed 1
+  stopped on a BlockAckReq that the specification allows and the model did
+  not (`top_stress_directed`). On the fixed RTL, seeds 1 and 4 pass (150,595
+  and 166,130 descriptors, 1,599,486 and 1,779,503 cycles). Seeds 2 and 3
+  were not run to their end on it.
+- Posted queues are peeked lowest queue number first, ahead of the pass. A
+  low-numbered queue that is posted again after every visit, for example one
+  whose frames keep expiring under traffic, holds back higher posted queues
+  and the pass for as long as that lasts.
 - The continuous integration script took 38 minutes on a shared, loaded
   8-core machine (`doc/coverage.rst`), over the half-hour aim. The coverage
   step, which runs every test again on Verilator, takes about half of it.
