@@ -176,6 +176,8 @@ scheduler unlinks it before it expires. ``aud_atf`` pulses ``post_valid`` with a
 queue whose head frame it found expired, and the sweep visits posted queues
 ahead of its pass. The sweep keeps one posted flag per queue (8,192 flops with
 a pipelined find-first), so a post is never lost and needs no backpressure.
+Posted queues are taken in turn, starting after the last one taken, so that a
+queue posted again after every visit cannot hold back the others.
 
 The sweep peeks one queue per cycle, posted queues first, with up to eight
 peeks in flight. It opens a queue whose data head has expired, or whose

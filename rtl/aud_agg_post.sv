@@ -48,6 +48,15 @@ module aud_agg_post
   logic   [N_QUEUE-1:0]           flags_nxt;
   logic   [  WORDS-1:0]           any;
   logic   [  WORDS-1:0]           any_r;
+  logic   [  WORDS-1:0]           above;
+  logic   [  WORDS-1:0]           above_r;
+  logic   [   WORD-1:0]           upper;
+  logic   [   WORD-1:0]           upper_r;
+  logic   [   WORD-1:0]           upper_word_r;
+  logic   [   WI_W-1:0]           last_word;
+  logic   [   WI_W-1:0]           last_word_r;
+  logic                           masked_r;
+  queue_t                         last_r;
   logic                           word_valid_r;
   logic   [   WI_W-1:0]           word_r;
   logic                           bits_valid_r;
@@ -75,8 +84,12 @@ module aud_agg_post
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       flags_r <= '0;
+      last_r  <= '0;
     end else begin
       flags_r <= flags_nxt;
+      if (i_take) begin
+        last_r <= o_queue;
+      end
     end
   end
 
@@ -86,9 +99,21 @@ module aud_agg_post
 
   assign words = flags_r;
 
+  // Posted queues are taken in turn from the last one taken, so that a low
+  // queue posted again after every visit cannot keep the others waiting.
+  assign last_word = WI_W'(last_r >> BIT_W);
+  assign upper     = ~WORD'(0) << ((BIT_W + 1)'(BIT_W'(last_r)) + 1'b1);
+
   always_comb begin
     for (int w = 0; w < WORDS; w++) begin
       any[w] = words[w] != '0;
+      if (WI_W'(w) > last_word) begin
+        above[w] = any[w];
+      end else if (WI_W'(w) == last_word) begin
+        above[w] = (words[w] & upper) != '0;
+      end else begin
+        above[w] = 1'b0;
+      end
     end
   end
 
@@ -97,11 +122,13 @@ module aud_agg_post
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       any_r        <= '0;
+      above_r      <= '0;
       word_valid_r <= 1'b0;
       bits_valid_r <= 1'b0;
       pick_valid_r <= 1'b0;
     end else begin
       any_r        <= any;
+      above_r      <= above;
       word_valid_r <= any_r != '0;
       bits_valid_r <= word_valid_r;
       pick_valid_r <= bits_valid_r && bits_r != '0;
@@ -109,10 +136,14 @@ module aud_agg_post
   end
 
   always_ff @(posedge i_clk) begin
-    word_r      <= first_word(any_r);
-    bits_word_r <= word_r;
-    bits_r      <= words[word_r];
-    pick_r      <= QUEUE_W'({bits_word_r, first_bit(bits_r)});
+    upper_r      <= upper;
+    last_word_r  <= last_word;
+    word_r       <= (above_r != '0) ? first_word(above_r) : first_word(any_r);
+    masked_r     <= (above_r != '0) && first_word(above_r) == last_word_r;
+    upper_word_r <= upper_r;
+    bits_word_r  <= word_r;
+    bits_r       <= words[word_r] & (masked_r ? upper_word_r : ~WORD'(0));
+    pick_r       <= QUEUE_W'({bits_word_r, first_bit(bits_r)});
   end
 
   assign o_valid = pick_valid_r && flags_r[pick_r];

@@ -967,6 +967,7 @@ def random_scene(bench, stations_per_radio=4, requests=30):
 WATCHDOG_US = 100
 STORM_FRAMES = 1000
 STORM_POST_AT = 10000
+POST_TURN_PEEKS = 16
 STORM_POST_BOUND = 2 * (16 + 2 * (SWEEP_MAX + 1)) + 8
 
 
@@ -1318,6 +1319,27 @@ async def test_sweep_pass(dut):
     starts = [cycle for cycle, index in bench.peek_log[mark:] if index == 0]
     passes = [b - a for a, b in zip(starts, starts[1:])]
     dut._log.info(f"pass of {num_sta} stations with a peek every 8 cycles: {passes} cycles")
+    assert not bench.errors, f"{len(bench.errors)} errors, first: {bench.errors[0]}"
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_sweep_post_turns(dut):
+    """A queue posted again every cycle leaves the other posted queues their turn.
+
+    Posted queues used to be taken lowest first, so a low queue posted after
+    every visit kept a higher one and the pass waiting, as in soak seed 3
+    once forced peeks were limited.
+    """
+    bench = Bench(dut, seed=11, num_sta=32, peek_ready=1.0)
+    await bench.start()
+    await bench.cycles(100)
+    mark = len(bench.peek_log)
+    bench.posts.extend([5, 200] + [5] * 400)
+    await bench.cycles(120)
+    first = [index for _, index in bench.peek_log[mark:mark + POST_TURN_PEEKS]]
+    assert not bench.errors, f"{len(bench.errors)} errors, first: {bench.errors[0]}"
+    assert 200 in first, f"posted queue 200 not among the first peeks: {first}"
+    await bench.cycles(400)
     assert not bench.errors, f"{len(bench.errors)} errors, first: {bench.errors[0]}"
 
 
