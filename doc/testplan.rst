@@ -151,7 +151,8 @@ Lifetime, aging sweep (5.3)    ``agg_unit`` (``test_sweep``), ``top_review``   `
                                (``dr08_expiry_in_flight``),                    ``c_stop_expired``,
                                ``top_plan_cases``
                                (``eapol_ahead_of_expired_data``),
-                               ``agg_unit`` (``test_sweep_skip_storm``),
+                               ``agg_unit`` (``test_sweep_skip_storm``,
+                               ``test_sweep_post_turns``),
                                ``top_stress_directed``
                                (``marked_heads_against_expired_queue``)
 Batch tag (5.4)                ``top_plan_cases``

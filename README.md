@@ -151,15 +151,16 @@ Each line gives the issue and its reason. Tests marked as known issues in
   every marked frame of its queue. Posted queues and the pass then got no
   peek, so a queue withheld for an expired head was never released. A forced
   peek now never follows another one, and the read ends at a marked frame
-  past the released prefix (`agg_unit`, `test_sweep_skip_storm`). Seed 1
-  stopped on a BlockAckReq that the specification allows and the model did
-  not (`top_stress_directed`). On the fixed RTL, seeds 1 and 4 pass (150,595
-  and 166,130 descriptors, 1,599,486 and 1,779,503 cycles). Seeds 2 and 3
-  were not run to their end on it.
-- Posted queues are peeked lowest queue number first, ahead of the pass. A
-  low-numbered queue that is posted again after every visit, for example one
-  whose frames keep expiring under traffic, holds back higher posted queues
-  and the pass for as long as that lasts.
+  past the released prefix (`agg_unit`, `test_sweep_skip_storm`). Seed 3
+  then hung on station 610, whose expired head was posted but never peeked,
+  because posted queues were taken lowest first and lower ones were posted
+  again after every visit. They are now taken in turn
+  (`test_sweep_post_turns`). Seed 1 stopped on a BlockAckReq that the
+  specification allows and the model did not (`top_stress_directed`). With
+  the first of these fixes, seeds 1 and 4 pass (150,595 and 166,130
+  descriptors, 1,599,486 and 1,779,503 cycles). With both, seed 3 stops at
+  cycle 491,436 of its first phase on `NO_STATION` while station 233 TID 7 is
+  servable, the scheduler issue above. Seed 2 was not rerun.
 - The continuous integration script took 38 minutes on a shared, loaded
   8-core machine (`doc/coverage.rst`), over the half-hour aim. The coverage
   step, which runs every test again on Verilator, takes about half of it.
