@@ -189,6 +189,8 @@ scheduler unlinks it before it expires. ``aud_atf`` pulses ``post_valid`` with a
 queue whose head frame it found expired, and the sweep visits posted queues
 ahead of its pass. The sweep keeps one posted flag per queue (8,192 flops with
 a pipelined find-first), so a post is never lost and needs no backpressure.
+Posted queues are taken in turn, starting after the last one taken, so that a
+queue posted again after every visit cannot hold back the others.
 
 The sweep peeks one queue per cycle, posted queues first, with up to eight
 peeks in flight. It opens a queue whose data head has expired, or whose
@@ -205,20 +207,25 @@ Held skips and refused forced visits share the write port of the flags, and a
 lane waits there a few cycles at most, well before it can skip again. A forced
 visit whose open is refused sets its flag again, and forced peeks then pause
 for 64 cycles. The queue is then busy, which always ends (section 6), or its
-station is being deleted, which empties the queue.
+station is being deleted, which empties the queue. A forced peek never follows
+another one, because lanes can skip marked heads faster than the sweep visits
+them, and posted queues and the pass would otherwise wait for as long as the
+skips last.
 
-The read stops at the first new data frame that has not expired, because new
-frames are in admission order. A waiting peek takes the next grant of the
-queue-state pipeline after one cycle, so a pass over ``NUM_STA`` stations takes
-at most 16 x ``NUM_STA`` cycles, and 8 x ``NUM_STA`` when the pipeline is
-otherwise idle, plus one cycle per posted queue and about 13 + F cycles per
-queue opened, where F is the number of frames read. A lane judges expiry against the time it latched when
-it accepted the request. Its station recheck holds the committed
-``TWT_START``, which the TWT sweep advances only in the scheduler's copy, so
-it refuses a period that has not started and leaves the period end to the
-withdrawal of the candidate. A commit that ends the current period of a
-linked station therefore takes effect when the scheduler evaluates the
-station again, within the settle bound, and not 16 cycles after the commit.
+The read stops at the first new data frame that is neither released nor
+overdue, because new frames are in admission order. A marked frame past the
+released prefix therefore ends the read too. A waiting peek takes the next
+grant of the queue-state pipeline after one cycle, so a pass over ``NUM_STA``
+stations takes at most 16 x ``NUM_STA`` cycles, and 8 x ``NUM_STA`` when the
+pipeline is otherwise idle, plus one cycle per posted queue and about 13 + F
+cycles per queue opened, where F is the number of frames read. A lane judges
+expiry against the time it latched when it accepted the request. Its station
+recheck holds the committed ``TWT_START``, which the TWT sweep advances only in
+the scheduler's copy, so it refuses a period that has not started and leaves
+the period end to the withdrawal of the candidate. A commit that ends the
+current period of a linked station therefore takes effect when the scheduler
+evaluates the station again, within the settle bound, and not 16 cycles after
+the commit.
 
 2.9 Head frames
 ---------------

@@ -114,6 +114,7 @@ module aud_agg_sweep
   logic         [  GAP_W-1:0] force_gap_r;
   queue_t                     force_queue;
   logic                       force_take;
+  logic                       last_forced_r;
   logic                       peek_forced_r;
   logic                       head_forced;
   logic                       e1_backlog_r;
@@ -270,7 +271,10 @@ module aud_agg_sweep
     end
   end
 
-  assign force_ready = force_valid && (force_gap_r == '0);
+  // A forced peek never follows another one. Lanes can skip marked heads
+  // faster than the sweep visits them, and forced peeks alone would then
+  // keep posted queues and the pass waiting for as long as the skips last.
+  assign force_ready = force_valid && (force_gap_r == '0) && !last_forced_r;
 
   // One peek per cycle, forced visits first, then posted queues. Every peek
   // in flight has room in both FIFOs, because a response pulse cannot wait.
@@ -281,12 +285,14 @@ module aud_agg_sweep
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_peek_valid <= 1'b0;
-      inflight_r   <= '0;
-      next_r       <= '0;
+      o_peek_valid  <= 1'b0;
+      inflight_r    <= '0;
+      next_r        <= '0;
+      last_forced_r <= 1'b0;
     end else begin
       if (peek_load) begin
-        o_peek_valid <= 1'b1;
+        o_peek_valid  <= 1'b1;
+        last_forced_r <= force_ready;
       end else if (i_peek_ready) begin
         o_peek_valid <= 1'b0;
       end
@@ -505,8 +511,10 @@ module aud_agg_sweep
   // ==========================================================================
 
   // New frames are in admission order, so the scan stops at the first new
-  // data frame within its lifetime. An empty snapshot has no last beat, so
-  // the info alone ends the scan.
+  // data frame that is neither released nor overdue. A marked frame past the
+  // released prefix needs nothing more, so it ends the scan as well, which
+  // keeps a visit to a queue of marked frames as short as its release. An
+  // empty snapshot has no last beat, so the info alone ends the scan.
   assign accept = i_rd_valid && o_rd_ready;
   assign o_rd_ready = (state_r == W_SCAN) && !last_in_r && !stop_r
                     && (!beat_valid_r || !(need_mark && o_mark_valid));
@@ -516,7 +524,7 @@ module aud_agg_sweep
   assign expired = (beat_slot_r.cls == CLASS_DATA) && (beat_slot_r.expired || overdue);
   assign take = in_prefix_r && expired && (expired_r != EXP_W'(SWEEP_MAX));
   assign need_mark = !take && overdue && !beat_slot_r.expired;
-  assign young = !beat_retry_r && (beat_slot_r.cls == CLASS_DATA) && !expired;
+  assign young = !beat_retry_r && (beat_slot_r.cls == CLASS_DATA) && !overdue && !take;
   assign beat_go   = beat_valid_r && !stop_r && (state_r == W_SCAN)
                    && !(need_mark && o_mark_valid && !i_mark_ready);
 
