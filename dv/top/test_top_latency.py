@@ -2,12 +2,14 @@
 # test_top_latency.py  First MPDU latency around time-driven scheduler events
 # ============================================================================
 
+import math
 from collections import Counter
 
 import cocotb
 
 from model.aud_model import RETURNED
-from model.records import BE, STATUS_NAME
+from model.records import BE, NO_STATION, STATUS_NAME
+from model.sched import ESTIMATE_ERROR
 from tb.env import start_env
 from tb.service import (LATENCY_MAX, TU_US, Feeder, Requester, lead_holds, lead_statement,
                         now_us, reason, set_timing, station, stop_all, wait_until_us)
@@ -202,7 +204,9 @@ async def busy_by_other_radio(dut):
     """Radios 0 and 1 ask in the same cycle for stations they share, each with one TID.
 
     A radio that takes a candidate the other one opened first drops it and
-    takes the next one, so every first MPDU still comes within 40 cycles.
+    takes the next one. Every request answered with a batch while the model
+    counted a station servable must have its first MPDU within 40 cycles, and
+    the model judges every NO_STATION answer.
     """
     env = await start_env(dut, watchdog_cycles=400000)
     announce(env, "busy_by_other_radio", [
@@ -225,33 +229,48 @@ async def busy_by_other_radio(dut):
 
     radios = env.radios[:2]
     latencies, problems, shared_takes = [], [], Counter()
-    together = 0
+    together, judged, empty = 0, [], Counter()
     for _ in range(BUSY_ROUNDS):
+        counted = [bool(env.model.servable(radio.index, BE, env.cycle)) for radio in radios]
         tasks = [cocotb.start_soon(radio.request(BE, 60000)) for radio in radios]
         results = [await task for task in tasks]
         together += results[0][0] == results[1][0]
-        for radio, (request_cycle, beats, batch) in zip(radios, results):
+        for radio, servable, (request_cycle, beats, batch) in zip(radios, counted, results):
+            # Section 7.4 allows NO_STATION while the only servable station is still
+            # taken by the lane's previous batch. The model judges every NO_STATION
+            # against the stations it counts servable, which excludes those.
             if batch is None:
-                problems.append(f"radio {radio.index} at {request_cycle}: reason {reason(beats)}")
+                if reason(beats) == NO_STATION:
+                    empty[radio.index] += 1
+                else:
+                    problems.append(f"radio {radio.index} at {request_cycle}:"
+                                    f" reason {reason(beats)}")
                 continue
             latency = beats[1][1] - request_cycle
             latencies.append(latency)
             if batch.sta in shared:
                 shared_takes[radio.index] += 1
-            if latency > LATENCY_MAX:
-                problems.append(f"radio {radio.index} at {request_cycle}: first MPDU after"
-                                f" {latency} cycles, station {batch.sta}")
+            if servable:
+                judged.append(latency)
+                if latency > LATENCY_MAX:
+                    problems.append(f"radio {radio.index} at {request_cycle}: first MPDU after"
+                                    f" {latency} cycles, station {batch.sta}")
             radio.complete(batch, lost=set())
         await env.cycles(env.rng.randint(1, 30))
     feeder.stop()
     env.report("two radios asking together", [
         ("batches", len(latencies)),
         ("first MPDU", f"max {max(latencies)} cycles" if latencies else "none"),
+        ("batches with a station counted servable",
+         f"{len(judged)}, first MPDU max {max(judged)} cycles" if judged else "none"),
+        ("NO_STATION per radio", dict(empty)),
         ("batches of shared stations per radio", dict(shared_takes)),
         ("rounds with both handshakes in one cycle", f"{together} of {BUSY_ROUNDS}"),
     ])
     assert together >= BUSY_ROUNDS // 2, f"only {together} rounds asked in the same cycle"
     assert not problems, f"{len(problems)} problems, first: {'; '.join(problems[:6])}"
+    assert judged, (f"the model counted no station servable at any of {2 * BUSY_ROUNDS}"
+                    f" requests, so the first MPDU bound judged no batch")
     await finish(env)
 
 
@@ -268,16 +287,17 @@ SWAP_BATCHES  = 300
 
 @cocotb.test()
 async def request_after_swap(dut):
-    """Three stations spend their credit in every batch, so the lists swap every few takes.
+    """Three stations spend their credit in one or two batches, so the lists swap every few takes.
 
     Requests follow each other back to back, so many of them meet the ring
-    in the cycles after a swap. Every first MPDU must come within 40 cycles.
+    in the cycles after a swap. Every first MPDU must come within 40 cycles,
+    and the airtime each station received must need 25 credits or more.
     """
     env = await start_env(dut, watchdog_cycles=600000)
     announce(env, "request_after_swap", [
         f"QUANTUM {SWAP_QUANTUM} and weight 1 against about 1,025 units for one {SWAP_LENGTH}"
-        f" byte MPDU at code {SWAP_CODE} with the overhead, so each batch ends the credit and"
-        f" every round is three takes",
+        f" byte MPDU at code {SWAP_CODE} with the overhead, so a station spends its credit in"
+        f" one or two batches and a round is a few takes",
         "reset TICK_DIV, NUM_STA 64, no lifetime"])
     await env.set_num_sta(64)
     await env.configure_ac(BE, quantum=SWAP_QUANTUM, txop=SWAP_TXOP)
@@ -294,15 +314,35 @@ async def request_after_swap(dut):
         await env.wait_cycles(2000)
     await stop_all([requester])
     feeder.stop()
-    credits = {sta: env.model.sched.credits(0, BE, sta) for sta in stations}
+    await env.wait_cycles(200)
+
+    # Section 7.2 credits a station at most once per round and keeps its deficit,
+    # which starts at zero, within the cap. The airtime charged to it, less the
+    # corrections that raised it, thus needs this many credits and rounds at least.
+    # The feeder keeps both TIDs backlogged, so no deficit is lost to an empty queue.
+    batches = {sta: [batch for _, _, _, batch in requester.answers
+                     if batch is not None and batch.sta == sta] for sta in stations}
+    credits = {sta: credits_needed(batches[sta], SWAP_QUANTUM, SWAP_QUANTUM + SWAP_TXOP)
+               for sta in stations}
     env.report("requests after list swaps", [
         ("requests", requester.summary()),
-        ("credits seen per station (least, most)", credits),
+        ("batches per station", {sta: len(batches[sta]) for sta in stations}),
+        ("MPDUs per station", {sta: sum(len(batch.frames) for batch in batches[sta])
+                               for sta in stations}),
+        ("credits the airtime needs per station", credits),
     ])
     check_late([requester])
-    assert min(low for low, _ in credits.values()) >= SWAP_BATCHES // 12, \
+    assert min(credits.values()) >= SWAP_BATCHES // 12, \
         f"credits {credits}, too few rounds to have met swaps"
     await finish(env)
+
+
+def credits_needed(batches, credit, cap):
+    """Fewest credits that pay for the airtime of these batches."""
+    charged = sum(batch.estimate() * (1 - ESTIMATE_ERROR) - 1 for batch in batches)
+    raised = sum(max(0, batch.estimate() * (1 + ESTIMATE_ERROR) + 1 - batch.measured)
+                 for batch in batches if batch.measured is not None)
+    return max(0, math.ceil((charged - raised - cap) / credit))
 
 
 # ============================================================================
