@@ -161,10 +161,7 @@ TESTS += [
              plusargs=("+plan=fairness",),
              known_issue="a station's airtime share off by 62%: stations out of the lists "
                          "at their close, waiting for a completion, miss rounds"),
-    top_test("top_plan_latency", "test_top_latency", seed=61, timeout=3600,
-             known_issue="busy_by_other_radio: every queue completes within the settle "
-                         "bound of each request, so the model counts no station servable "
-                         "and the 40-cycle bound judges no batch"),
+    top_test("top_plan_latency", "test_top_latency", seed=61, timeout=3600),
 ]
 
 # ============================================================================

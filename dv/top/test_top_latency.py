@@ -204,8 +204,8 @@ async def busy_by_other_radio(dut):
     """Radios 0 and 1 ask in the same cycle for stations they share, each with one TID.
 
     A radio that takes a candidate the other one opened first drops it and
-    takes the next one. Every request answered with a batch while the model
-    counted a station servable must have its first MPDU within 40 cycles, and
+    takes the next one. Every request answered with a batch must have its
+    first MPDU within 40 cycles, which is stricter than section 7.4 asks, and
     the model judges every NO_STATION answer.
     """
     env = await start_env(dut, watchdog_cycles=400000)
@@ -231,11 +231,10 @@ async def busy_by_other_radio(dut):
     latencies, problems, shared_takes = [], [], Counter()
     together, judged, empty = 0, [], Counter()
     for _ in range(BUSY_ROUNDS):
-        counted = [bool(env.model.servable(radio.index, BE, env.cycle)) for radio in radios]
         tasks = [cocotb.start_soon(radio.request(BE, 60000)) for radio in radios]
         results = [await task for task in tasks]
         together += results[0][0] == results[1][0]
-        for radio, servable, (request_cycle, beats, batch) in zip(radios, counted, results):
+        for radio, (request_cycle, beats, batch) in zip(radios, results):
             # Section 7.4 allows NO_STATION while the only servable station is still
             # taken by the lane's previous batch. The model judges every NO_STATION
             # against the stations it counts servable, which excludes those.
@@ -250,27 +249,23 @@ async def busy_by_other_radio(dut):
             latencies.append(latency)
             if batch.sta in shared:
                 shared_takes[radio.index] += 1
-            if servable:
-                judged.append(latency)
-                if latency > LATENCY_MAX:
-                    problems.append(f"radio {radio.index} at {request_cycle}: first MPDU after"
-                                    f" {latency} cycles, station {batch.sta}")
+            judged.append(latency)
+            if latency > LATENCY_MAX:
+                problems.append(f"radio {radio.index} at {request_cycle}: first MPDU after"
+                                f" {latency} cycles, station {batch.sta}")
             radio.complete(batch, lost=set())
         await env.cycles(env.rng.randint(1, 30))
     feeder.stop()
     env.report("two radios asking together", [
         ("batches", len(latencies)),
         ("first MPDU", f"max {max(latencies)} cycles" if latencies else "none"),
-        ("batches with a station counted servable",
-         f"{len(judged)}, first MPDU max {max(judged)} cycles" if judged else "none"),
         ("NO_STATION per radio", dict(empty)),
         ("batches of shared stations per radio", dict(shared_takes)),
         ("rounds with both handshakes in one cycle", f"{together} of {BUSY_ROUNDS}"),
     ])
     assert together >= BUSY_ROUNDS // 2, f"only {together} rounds asked in the same cycle"
     assert not problems, f"{len(problems)} problems, first: {'; '.join(problems[:6])}"
-    assert judged, (f"the model counted no station servable at any of {2 * BUSY_ROUNDS}"
-                    f" requests, so the first MPDU bound judged no batch")
+    assert judged, f"no batch at any of {2 * BUSY_ROUNDS} requests"
     await finish(env)
 
 
