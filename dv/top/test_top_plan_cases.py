@@ -61,6 +61,20 @@ def quiet_radios(env):
         radio.configure(loss=0.0, ssn_shift=0.0)
 
 
+def overcharged_radios(env):
+    """Radios that report more airtime than the estimate.
+
+    The correction then leaves the deficit at or below zero, so the next
+    batch of a station follows a new credit (section 7.2). A positive
+    correction of a deficit lost with the backlog could cut that batch after
+    its first MPDU, which section 5.2 allows, and these cases expect whole
+    batches.
+    """
+    quiet_radios(env)
+    for radio in env.radios:
+        radio.measured = lambda batch: int(batch.estimate() * 1.1) + 16
+
+
 async def serve(env, radio, ac, done, limit, txop=60000, lost=None, gap=16):
     """Request and complete batches on one radio until done() holds.
 
@@ -469,7 +483,7 @@ async def bad_start_sn(dut):
 async def bad_start_sn_retry_limit(dut):
     """A start SN error on the last allowed try returns RETRY_LIMIT and asks for a BlockAckReq."""
     env = await start_env(dut, watchdog_cycles=100000)
-    quiet_radios(env)
+    overcharged_radios(env)
     sta, tid = 31, 4
     radio = env.radios[2]
     await env.configure_ac(VI, retry=2)
@@ -717,7 +731,7 @@ async def blocks_after(env, radio, released=()):
 async def cx_block_relinks(dut):
     """Walk and relink cases of the queue state model seen through batches and FREE_BLOCKS."""
     env = await start_env(dut, watchdog_cycles=100000)
-    quiet_radios(env)
+    overcharged_radios(env)
     radio = env.radios[0]
     rows = []
 
