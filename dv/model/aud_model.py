@@ -716,11 +716,23 @@ class Model:
             elif cfg.sleep:
                 reasons.add("asleep")
             elif cfg.twt_duration and us_hi - us_lo < 64 and not any(
-                    in_service(cfg, us) for us in range(us_lo, us_hi + 1)):
+                    in_service(cfg, us) for us in range(us_lo, us_hi + 1)) and \
+                    not self._twt_end_pending(sta, first, last, us_lo, us_hi):
                 reasons.add("outside TWT service period")
             else:
                 return None
         return ", ".join(sorted(reasons))
+
+    def _twt_end_pending(self, sta, first, last, us_lo, us_hi):
+        """Whether a TWT commit within the settle bound ended a period that was in service.
+
+        Such a commit takes effect when the scheduler evaluates the station
+        again (section 8.1), so a batch may still open it until then.
+        """
+        since = first - self.settle_bound() - STA_SETTLE - APB_SLACK
+        return any(not old.twt_duration or any(in_service(old, us)
+                                               for us in range(us_lo, us_hi + 1))
+                   for old in self.station(sta).during(since, last))
 
     def batch(self, radio, ac, txop, request_cycle, beats):
         """Check one batch. beats holds (word, cycle) from the header on."""
