@@ -192,8 +192,7 @@ TESTS += [
     top_test("top_sched_events_toggle", "test_top_sched", seed=87, timeout=3600,
              plusargs=("+sched=events_toggle",)),
     top_test("top_sched_deficit_loss", "test_top_sched", seed=88, timeout=900,
-             plusargs=("+sched=deficit_loss",),
-             known_issue="deficit kept by a station whose close leaves no backlog"),
+             plusargs=("+sched=deficit_loss",)),
 ]
 
 TESTS += [
