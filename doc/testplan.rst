@@ -172,7 +172,8 @@ BlockAckReq (6.4)              ``bat_unit`` (``retry_limit_and_bar``),         `
 Airtime correction (6.5)       ``rcp_unit`` (``airtime_accuracy``),            ``c_rate_in_flight``
                                ``top_target_airtime``, ``top_corners``
                                (``rate_update_in_flight``)
-Rings, deficits (7.1, 7.2)     ``atf_unit``, ``atf_mutants``
+Rings, deficits (7.1, 7.2)     ``atf_unit``, ``atf_mutants``,
+                               ``top_sched_deficit_loss``
 Fairness (7.3)                 ``atf_fairness``, ``top_plan_cases_fairness``,
                                ``top_target_fairness``,
                                ``top_sched_out_at_close``
