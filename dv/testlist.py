@@ -192,6 +192,7 @@ TESTS += [
 
 TESTS += [
     top_test("top_registers", "test_top_registers", seed=71, timeout=600),
+    top_test("top_completion_rate", "test_top_completion", seed=72, timeout=600),
 ]
 
 # ============================================================================

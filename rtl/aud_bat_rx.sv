@@ -53,8 +53,7 @@ module aud_bat_rx
     RX_MATCH,
     RX_LOOKUP,
     RX_PAUSE,
-    RX_READY,
-    RX_WALK
+    RX_READY
   } rx_state_e;
 
   rx_state_e              state_r;
@@ -65,7 +64,10 @@ module aud_bat_rx
   logic                   bad_r;
   logic      [       3:0] tries_r;
   logic      [       3:0] gap_r;
-  logic      [      63:0] bitmap_r     [BEAT_MAX];
+  logic      [      63:0] bitmap_r     [2*BEAT_MAX];
+  logic                   fill_bank_r;
+  logic                   walk_bank_r;
+  logic      [       1:0] held_r;
   rx_job_t                job_r;
   logic                   error_nxt;
   logic                   beat;
@@ -73,7 +75,10 @@ module aud_bat_rx
   logic                   start_bad;
 
   assign header_in    = ba_hdr_t'(i_tdata);
-  assign o_tready     = i_init_done && ((state_r == RX_HEADER) || (state_r == RX_BITMAP));
+  // The bitmap has two banks, so the next completion is parsed and matched
+  // while the walk of the previous one still reads its bank.
+  assign o_tready     = i_init_done && (((state_r == RX_HEADER) && !held_r[fill_bank_r])
+                                     || (state_r == RX_BITMAP));
   assign beat         = i_tvalid && o_tready;
 
   // Start SN past the batch, half-space rule against the SN after its last
@@ -138,12 +143,6 @@ module aud_bat_rx
 
       RX_READY: begin
         if (i_job_take) begin
-          state_nxt = RX_WALK;
-        end
-      end
-
-      RX_WALK: begin
-        if (i_job_free) begin
           state_nxt = RX_HEADER;
         end
       end
@@ -201,11 +200,34 @@ module aud_bat_rx
 
   always_ff @(posedge i_clk) begin
     if (beat && (state_r == RX_BITMAP) && (int'(count_r) < BEAT_MAX)) begin
-      bitmap_r[count_r[WORD_W-1:0]] <= i_tdata;
+      bitmap_r[{fill_bank_r, count_r[WORD_W-1:0]}] <= i_tdata;
     end
   end
 
-  assign o_bitmap_data = bitmap_r[i_bitmap_word];
+  // Banks are walked in the order their jobs were taken
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_bank_r <= 1'b0;
+      walk_bank_r <= 1'b0;
+      held_r      <= '0;
+    end else begin
+      if (i_job_take) begin
+        fill_bank_r <= !fill_bank_r;
+      end
+      if (i_job_free) begin
+        walk_bank_r <= !walk_bank_r;
+      end
+      for (int b = 0; b < 2; b++) begin
+        if (i_job_take && (fill_bank_r == 1'(b))) begin
+          held_r[b] <= 1'b1;
+        end else if (i_job_free && (walk_bank_r == 1'(b))) begin
+          held_r[b] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign o_bitmap_data = bitmap_r[{walk_bank_r, i_bitmap_word}];
 
   // ==========================================================================
   // Lookup and job
@@ -255,12 +277,12 @@ module aud_bat_rx
   else $error("aud_bat_rx %0d: job taken when none offered", RADIO);
 
   a_free_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_job_free |-> state_r == RX_WALK)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_job_free |-> held_r[walk_bank_r])
   else $error("aud_bat_rx %0d: bitmap freed while not walked", RADIO);
 
   a_bitmap_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (state_r == RX_READY || state_r == RX_WALK) |-> !o_tready)
+      (state_r == RX_BITMAP) |-> !held_r[fill_bank_r])
   else $error("aud_bat_rx %0d: bitmap overwritten during its walk", RADIO);
 `endif
 

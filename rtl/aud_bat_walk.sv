@@ -82,6 +82,8 @@ module aud_bat_walk
   logic        [         7:0] src_pick;
   logic        [         2:0] src_last_r;
   logic                       job_start;
+  logic                       walk_over;
+  logic                       end_take;
   job_kind_e                  kind_r;
   logic        [ RADIO_W-1:0] radio_r;
   logic        [ RADIO_W-1:0] pick_radio;
@@ -114,7 +116,7 @@ module aud_bat_walk
   assign queue_id    = queue_r;
   assign src_request = {i_flush_valid, i_local_valid, i_rx_job_valid};
   assign src_pick    = rr_pick(8'(src_request), src_last_r, N_SRC);
-  assign job_start   = (state_r == W_IDLE) && (src_request != '0);
+  assign job_start   = ((state_r == W_IDLE) || end_take) && (src_request != '0);
 
   assign o_rx_job_take = job_start ? src_pick[N_RADIO-1:0] : '0;
   assign o_local_pop   = job_start && src_pick[SRC_LOCAL];
@@ -193,15 +195,11 @@ module aud_bat_walk
           end
         end
 
-        W_BEATS: begin
-          if (i_walk_done) begin
+        W_BEATS, W_END: begin
+          if (end_take) begin
+            state_r <= job_start ? W_REQUEST : W_IDLE;
+          end else if (walk_over) begin
             state_r <= W_END;
-          end
-        end
-
-        W_END: begin
-          if (i_end_grant) begin
-            state_r <= W_IDLE;
           end
         end
 
@@ -220,7 +218,7 @@ module aud_bat_walk
       o_flush_end <= 1'b0;
     end else begin
       o_rx_free <= rx_free;
-      o_flush_end <= (state_r == W_END) && i_end_grant && (kind_r == JOB_FLUSH);
+      o_flush_end <= end_take && (kind_r == JOB_FLUSH);
     end
   end
 
@@ -228,7 +226,7 @@ module aud_bat_walk
   // Beat pipeline
   // ==========================================================================
 
-  // Beats pass three stages: treatment and SN, bitmap offset, bitmap word.
+  // Beats pass two stages: bitmap offset, then bitmap word.
   // Ready is granted only while both output FIFOs have room for every beat
   // in flight, so no stage ever stalls.
   typedef struct packed {
@@ -259,10 +257,8 @@ module aud_bat_walk
   logic                 beat_out;
   logic                 beat_expired;
   beat1_t               beat1;
-  logic                 s1_valid_r;
   logic                 s2_valid_r;
   logic                 s3_valid_r;
-  beat1_t               s1_r;
   beat2_t               s2_r;
   beat3_t               s3_r;
   logic   [   SN_W-1:0] offset;
@@ -271,7 +267,7 @@ module aud_bat_walk
   logic   [FIFO_CW-1:0] rel_count;
   logic   [        1:0] in_flight;
 
-  assign in_flight = 2'(s1_valid_r) + 2'(s2_valid_r) + 2'(s3_valid_r);
+  assign in_flight = 2'(s2_valid_r) + 2'(s3_valid_r);
   assign o_wbeat_ready = (state_r == W_BEATS)
                        && (int'(dec_count) + int'(in_flight) < FIFO_DEPTH)
                        && (int'(rel_count) + int'(in_flight) < FIFO_DEPTH);
@@ -313,23 +309,20 @@ module aud_bat_walk
   end
 
   // Bitmap offset. An SN 1 to 2,047 before the start counts as acknowledged.
-  assign offset = s1_r.sn - start_sn_r;
+  assign offset = beat1.sn - start_sn_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      s1_valid_r <= 1'b0;
       s2_valid_r <= 1'b0;
       s3_valid_r <= 1'b0;
     end else begin
-      s1_valid_r <= take_beat;
-      s2_valid_r <= s1_valid_r;
+      s2_valid_r <= take_beat;
       s3_valid_r <= s2_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    s1_r           <= beat1;
-    s2_r.head      <= s1_r;
+    s2_r.head      <= beat1;
     s2_r.in_map    <= (beats_r != '0) && ({1'b0, offset[SN_W-1:6]} < 7'(beats_r));
     s2_r.behind    <= (beats_r != '0) && offset[SN_W-1] && (offset[SN_W-2:0] != '0);
     s2_r.word      <= offset[6+:WORD_W];
@@ -536,7 +529,11 @@ module aud_bat_walk
   assign side_busy      = (end_needs_corr && (o_corr_valid || o_cnt_valid))
                         || (end_needs_occ && o_occ_valid);
 
-  assign o_end_valid = (state_r == W_END) && !side_busy;
+  // The end is offered in the cycle of walk done, and the next job starts
+  // in the cycle of its grant.
+  assign walk_over   = (state_r == W_END) || ((state_r == W_BEATS) && i_walk_done);
+  assign o_end_valid = walk_over && !side_busy;
+  assign end_take    = o_end_valid && i_end_grant;
   assign o_end.queue = queue_r;
   assign o_end.flush = (kind_r == JOB_FLUSH);
   assign o_end.ssn_found = ssn_found_r;
@@ -664,7 +661,7 @@ module aud_bat_walk
   // Every beat has had its decision taken when the buffer ends the walk
   a_one_decision_per_beat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_walk_done |-> !s1_valid_r && !s2_valid_r && !s3_valid_r && dec_empty
+      i_walk_done |-> !s2_valid_r && !s3_valid_r && dec_empty
                       && (beats_in_r == decs_out_r))
   else $error("aud_bat_walk: walk done with %0d beats and %0d decisions", beats_in_r, decs_out_r);
 

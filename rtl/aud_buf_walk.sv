@@ -294,9 +294,11 @@ module aud_buf_walk
   logic [       1:0] free_pending_r;
   logic              free_issue;
   logic              run_done;
+  logic              free_none;
 
   assign run_done   = (state_r == W_RUN) && (decided_r == total_r) && reader_idle;
   assign free_issue = (state_r == W_FREE) && (free_index_r < free_to_r);
+  assign free_none  = (i_wend_rsp.free_from >= i_wend_rsp.free_to);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -307,24 +309,32 @@ module aud_buf_walk
       done_r         <= 1'b0;
       free_pending_r <= {free_pending_r[0], free_issue};
       case (state_r)
-        W_IDLE:  if (i_walk_valid) state_r <= W_START;
+        W_IDLE: begin
+          if (i_walk_valid) begin
+            state_r <= i_wstart_ready ? W_WAIT : W_START;
+          end
+        end
         W_START: if (i_wstart_ready) state_r <= W_WAIT;
         W_WAIT:  if (i_wstart_rsp_valid) state_r <= W_RUN;
-        W_RUN:   if (run_done) state_r <= W_END;
+        W_RUN: begin
+          if (run_done) begin
+            state_r <= i_wend_ready ? W_END_WAIT : W_END;
+          end
+        end
         W_END:   if (i_wend_ready) state_r <= W_END_WAIT;
         W_END_WAIT: begin
           if (i_wend_rsp_valid) begin
             if (i_wend_rsp.link) begin
               state_r <= W_LINK;
             end else begin
-              state_r <= W_FREE;
+              state_r <= free_none ? W_IDLE : W_FREE;
               done_r  <= 1'b1;
             end
           end
         end
         W_LINK: begin
           if (i_link_ready) begin
-            state_r <= W_FREE;
+            state_r <= (free_index_r < free_to_r) ? W_FREE : W_IDLE;
             done_r  <= 1'b1;
           end
         end
@@ -385,10 +395,12 @@ module aud_buf_walk
 
   assign o_walk_ready = (state_r == W_IDLE);
   assign o_walk_done = done_r;
-  assign o_wstart_valid = (state_r == W_START);
-  assign o_wstart = walk_r;
+  // Start and end are offered in the cycle they become known, to save a
+  // cycle at each. Every count behind the end has settled by run_done.
+  assign o_wstart_valid = (state_r == W_START) || ((state_r == W_IDLE) && i_walk_valid);
+  assign o_wstart = (state_r == W_IDLE) ? i_walk : walk_r;
 
-  assign o_wend_valid = (state_r == W_END);
+  assign o_wend_valid = (state_r == W_END) || run_done;
   assign o_wend_queue = walk_r.queue;
   assign o_wend.mode = walk_r.mode;
   assign o_wend.kept = kept_r;
