@@ -115,6 +115,30 @@ with one link write. A queue left with no retry and no unsent frame is reset to
 empty and its blocks freed. A walk of zero slots is allowed. ``o_walk_done``
 pulses once the resulting queue state is visible to later operations.
 
+Each radio's receiver in ``aud_bat`` holds two bitmap banks, used in turn. A
+completion is parsed, checked and matched against its batch record while the
+walk of the radio's previous completion still reads the other bank. The walk
+end is offered to the window state in the cycle of ``o_walk_done``, and the
+next job is taken in the cycle its end is granted. The buffer offers the
+queue-state read of a walk in the cycle the request arrives and the end in
+the cycle the last decision is taken, and it returns to idle at once when the
+end frees no block. A walk must still end before the next one starts, so the
+busy flag of a queue is cleared only after its walk end is visible.
+
+The table below gives the cycles of one walk of an acknowledged one-MPDU
+batch, with the next completion already matched. The receive, check and
+match of a completion (7 cycles) overlap the previous walk.
+
+==========================================  ======
+Step                                        Cycles
+==========================================  ======
+Walk request to the buffer                  2
+Queue-state read (walk start)               3
+Slot read, decision and compaction          8
+Queue-state update (walk end)               3
+Total, completion to completion             16
+==========================================  ======
+
 2.5 Queue events and busy
 -------------------------
 

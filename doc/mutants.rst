@@ -144,7 +144,7 @@ takes a few minutes of wall time on 8 jobs.
      - Outcome
      - Waiver
    * - 1
-     - ``aud_bat_rx.sv:134``
+     - ``aud_bat_rx.sv:139``
      - ``swap_equality``
      - ``if (gap_r == '0) begin``
      - ``if (gap_r != '0) begin``
@@ -152,7 +152,7 @@ takes a few minutes of wall time on 8 jobs.
      - killed
      -
    * - 3
-     - ``aud_buf_walk.sv:304``
+     - ``aud_buf_walk.sv:306``
      - ``stuck_reset``
      - ``done_r         <= 1'b0;``
      - ``done_r         <= 1'b1;``
@@ -160,10 +160,10 @@ takes a few minutes of wall time on 8 jobs.
      - killed
      -
    * - 4
-     - ``aud_bat_walk.sv:101``
+     - ``aud_bat_walk.sv:119``
      - ``drop_term``
-     - ``assign job_start   = (state_r == W_IDLE) && (src_request != '0);``
-     - ``assign job_start   = (state_r == W_IDLE);``
+     - ``assign job_start   = ((state_r == W_IDLE) || end_take) && (src_request != '0);``
+     - ``assign job_start   = ((state_r == W_IDLE) || end_take);``
      - ``bat_unit``
      - killed
      -
@@ -208,7 +208,7 @@ takes a few minutes of wall time on 8 jobs.
      - killed
      -
    * - 16
-     - ``aud_bat_rx.sv:195``
+     - ``aud_bat_rx.sv:194``
      - ``swap_equality``
      - ``if (i_tlast && ((count_r + 1'b1) != {1'b0, header_r.beats})) begin``
      - ``if (i_tlast && ((count_r + 1'b1) == {1'b0, header_r.beats})) begin``
@@ -288,7 +288,7 @@ takes a few minutes of wall time on 8 jobs.
      - killed
      -
    * - 28
-     - ``aud_bat_walk.sv:109``
+     - ``aud_bat_walk.sv:127``
      - ``swap_add_sub``
      - ``src_last_r <= 3'(N_SRC - 1);``
      - ``src_last_r <= 3'(N_SRC + 1);``

@@ -155,7 +155,7 @@ Batch tag (5.4)                ``top_plan_cases``
                                (``cx_repeat_after_empty_batches``),
                                ``top_reset`` (``reset_mid_traffic``)
 Frame results (6.2)            ``bat_unit`` (``complete_and_window``),         ``c_status_ok``,
-                               ``top_random``                                  ``c_ba_zero_beats``,
+                               ``top_random``, ``top_completion_rate``         ``c_ba_zero_beats``,
                                                                                ``c_ba_16_beats``
 Window start (6.3)             ``bat_unit`` (``retries_cut_then_loss``),
                                ``top_review`` (``dr07_cut_in_retries``)

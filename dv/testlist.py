@@ -145,7 +145,7 @@ TESTS += [
              plusargs=("+target=batch",)),
     top_test("top_target_fairness", "test_top_targets", seed=53, timeout=900,
              plusargs=("+target=fairness",),
-             known_issue="a station's airtime share off by 35% of its weighted share, "
+             known_issue="a station's airtime share off by 3.14% of its weighted share, "
                          "against the required 3%"),
     top_test("top_target_airtime", "test_top_targets", seed=54, timeout=900,
              plusargs=("+target=airtime",)),
@@ -159,8 +159,7 @@ TESTS += [
              plusargs=("+plan=main",),
              known_issue="cx_relink_race: batch of one frame where the test expects both"),
     top_test("top_plan_cases_fairness", "test_top_plan_cases", seed=62, timeout=600,
-             plusargs=("+plan=fairness",),
-             known_issue="a station's airtime share off by 62% at extreme rates"),
+             plusargs=("+plan=fairness",)),
     top_test("top_plan_latency", "test_top_latency", seed=61, timeout=3600,
              known_issue="first MPDU later than 40 cycles after a take of the ring's "
                          "last station, and NO_STATION while a station is servable"),
