@@ -94,8 +94,9 @@ target clock.
 | Enqueue and dequeue rate, 1,024 stations, buffer 92% to 94% full, 10% loss | 120 M/s each | 120.0 M/s enqueue, 134.6 M/s dequeue | `make test` (`top_target_throughput`) |
 | First MPDU after the request, three radios at once, and MPDU rate within batches of 1 to 1,024 MPDUs | 40 cycles, 0.8 per cycle | 24 cycles, 0.992 per cycle | `make test` (`top_target_batch`) |
 | First MPDU after every request, scheduler cases | 40 cycles | up to 81 cycles (known issue) | `make test` (`top_sched_*`, `top_plan_latency`) |
-| Airtime share, 64 stations, weights 1 to 4, deployment frame lengths, 4,000 batches | within 3% | one station off by 39% (known issue) | `make test` (`top_target_fairness_deploy`) |
-| Airtime share, limit case of the fairness rule | within 3% | one station off by 35% (known issue) | `make test` (`top_target_fairness`) |
+| Airtime share, 64 stations, weights 1 to 4, deployment frame lengths, 4,000 batches | within 3% | one station off by 127% (known issue) | `make test` (`top_target_fairness_deploy`) |
+| Airtime share, limit case of the fairness rule | within 3% | one station off by 3.14% (known issue) | `make test` (`top_target_fairness`) |
+| Completions of one-MPDU batches returned at once, one radio | 25 cycles each | 16 cycles each (also 16 on three radios) | `make test` (`top_completion_rate`) |
 | Reciprocal relative error, all 65,535 codes | 2^-22 | 0.2742 x 2^-22 (code 64,265) | `make test` (`rcp_recip_exhaustive`) |
 | Batch airtime error, codes 200 to 65,535 at the top level | 0.05% | 0.0183% | `make test` (`top_target_airtime`) |
 | Lane rate with three lanes, a completion walk and enqueue in the buffer | 0.8 per cycle | 1.0 per cycle | `make test` (`buf_unit`) |
@@ -117,11 +118,16 @@ Each line gives the issue and its reason. Tests marked as known issues in
 - The scheduler was rewritten on rings of servable stations in this release,
   and several top-level tests of it fail. Fairness: a station whose batches
   are cut by its window, byte or MPDU limit can go unserved
-  (`top_sched_rv01`), one station's share is off by 39% with deployment frame
-  lengths (`top_target_fairness_deploy`), and one by 62% at extreme rates
-  (`top_plan_cases_fairness`, which passed on the previous scheduler). The
-  scheduler's unit tests, which check it against an independent model with
-  closes driven directly, pass. The cause at the top level is not yet found.
+  (`top_sched_rv01`), and one station's share is off by 127% with deployment
+  frame lengths (`top_target_fairness_deploy`, 39% before the completion path
+  was sped up). The scheduler's unit tests, which check it against an
+  independent model with closes driven directly, pass. The cause at the top
+  level is not yet found.
+- In the limit case of the fairness rule (`top_target_fairness`) one
+  station's share is off by 3.14%, against the required 3%. It was 35% while
+  the completion path took 28 cycles per one-MPDU completion, which is slower
+  than a lane builds such batches, so stations waited a round for their
+  completions and left the rings.
 - The first MPDU comes up to 81 cycles after the request (`top_sched_scale`,
   `top_sched_rv02`, `top_sched_rv05`, `top_plan_latency`). Most late requests
   follow the take of the ring's last station by the same radio. The lists do
