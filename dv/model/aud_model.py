@@ -1221,11 +1221,16 @@ class Model:
         completion can wait long in the radio stream before that.
         """
         self._note_accepted(cycle)
-        for batch, failed, _, _ in self.open_completions:
+        # A frame sent again belongs to its latest completion, whose radio takes the request
+        latest = set()
+        for batch, failed, _, _ in reversed(self.open_completions):
             if batch.ac != ac:
                 continue
             queue = self.queue(batch.sta, batch.tid)
             for frame in failed:
+                if id(frame) in latest:
+                    continue
+                latest.add(id(frame))
                 at_limit = frame.failures >= limit
                 if frame.state == RETRY and at_limit and RETRY_LIMIT not in frame.expect:
                     frame.expect = frame.expect | {RETRY_LIMIT}
