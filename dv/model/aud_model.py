@@ -963,10 +963,13 @@ class Model:
             budget = min(byte_budget(min(txop, cfg.txop), over, code)
                          for cfg in acs for over in overheads for code in rates)
             limit = min(budget, min(cfg.max_bytes for cfg in cfgs))
-            if mpdu_cost(head.desc.length) <= limit:
-                self.fail(f"{where}: TXOP_SHORT but the head frame costs"
-                          f" {mpdu_cost(head.desc.length)} bytes, within B1 {budget} and"
-                          f" the byte limit")
+            # The block may still take a frame that is only possibly expired as its head
+            heads = [frame for frame in order[:order.index(head)]
+                     if not self.expiry(frame, request_cycle)[1]] + [head]
+            if all(mpdu_cost(frame.desc.length) <= limit for frame in heads):
+                self.fail(f"{where}: TXOP_SHORT but every possible head frame costs at most"
+                          f" {max(mpdu_cost(frame.desc.length) for frame in heads)} bytes,"
+                          f" within B1 {budget} and the byte limit")
         else:
             sn = head.sn if head.sn is not None else queue.next_sn
             if (sn - queue.window_start()) % SN_MOD < min(cfg.window(tid) for cfg in cfgs):
