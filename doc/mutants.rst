@@ -150,7 +150,7 @@ takes a few minutes of wall time on 8 jobs.
      - Outcome
      - Waiver
    * - 3
-     - ``aud_buf_walk.sv:304``
+     - ``aud_buf_walk.sv:306``
      - ``stuck_reset``
      - ``done_r         <= 1'b0;``
      - ``done_r         <= 1'b1;``
@@ -160,8 +160,8 @@ takes a few minutes of wall time on 8 jobs.
    * - 4
      - ``aud_bat_walk.sv:117``
      - ``drop_term``
-     - ``assign job_start   = (state_r == W_IDLE) && (src_request != '0);``
-     - ``assign job_start   = (state_r == W_IDLE);``
+     - ``assign job_start   = ((state_r == W_IDLE) || end_take) && (src_request != '0);``
+     - ``assign job_start   = ((state_r == W_IDLE) || end_take);``
      - ``bat_unit``
      - killed
      -

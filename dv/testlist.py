@@ -144,23 +144,20 @@ TESTS += [
              plusargs=("+target=batch",)),
     top_test("top_target_fairness", "test_top_targets", seed=53, timeout=900,
              plusargs=("+target=fairness",),
-             known_issue="a station's airtime share off by 35%: stations out of the lists "
-                         "at their close, waiting for a completion, miss rounds"),
+             known_issue="a station's airtime share off by 3.14% of its weighted share, "
+                         "against the required 3%"),
     top_test("top_target_airtime", "test_top_targets", seed=54, timeout=900,
              plusargs=("+target=airtime",)),
     top_test("top_target_fairness_deploy", "test_top_targets", seed=55, timeout=7200,
              plusargs=("+target=fairness_deploy",),
-             known_issue="a station's airtime share off by 39%: stations out of the lists "
-                         "at their close, waiting for a completion, miss rounds"),
+             known_issue="a station's airtime share off by 127% of its weighted share"),
 ]
 
 TESTS += [
     top_test("top_plan_cases", "test_top_plan_cases", seed=61, timeout=900,
              plusargs=("+plan=main",)),
     top_test("top_plan_cases_fairness", "test_top_plan_cases", seed=62, timeout=600,
-             plusargs=("+plan=fairness",),
-             known_issue="a station's airtime share off by 62%: stations out of the lists "
-                         "at their close, waiting for a completion, miss rounds"),
+             plusargs=("+plan=fairness",)),
     top_test("top_plan_latency", "test_top_latency", seed=61, timeout=3600),
 ]
 
@@ -197,6 +194,7 @@ TESTS += [
 
 TESTS += [
     top_test("top_registers", "test_top_registers", seed=71, timeout=600),
+    top_test("top_completion_rate", "test_top_completion", seed=72, timeout=600),
 ]
 
 # ============================================================================
