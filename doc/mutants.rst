@@ -70,6 +70,7 @@ Seed    Count  Rows            Reason
 3       1      32              Refill after the first row 32 left
 4       9      33 to 41        Refill after the scheduler rewrite
 5       1      42              Refill after row 38 left
+6       1      43              Refill after row 1 left
 ======  =====  ==============  ==========================================
 
 4. Rows that left
@@ -124,9 +125,10 @@ seed 5 refilled the row.
 
 Row 1 (``aud_bat_rx.sv:134``, ``swap_equality``) left because its line is
 gone. It changed the gap counter of the timed lookup retry, which was replaced
-by a lookup that waits for the lane of its radio. No row replaced it, and the
-table now holds 16 control and 13 data rows. Rows 4, 5, 7, 16, 26 and 28
-follow their lines, whose text is unchanged.
+by a lookup that waits for the lane of its radio. The draw with seed 6
+refilled it. Rows that moved follow their lines, whose text is unchanged,
+except row 4, whose line gained the term that lets the next walk start as the
+previous one ends, and whose mutant still drops the same term.
 
 5. Outcomes
 ===========
@@ -158,7 +160,7 @@ takes a few minutes of wall time on 8 jobs.
      - killed
      -
    * - 4
-     - ``aud_bat_walk.sv:117``
+     - ``aud_bat_walk.sv:119``
      - ``drop_term``
      - ``assign job_start   = ((state_r == W_IDLE) || end_take) && (src_request != '0);``
      - ``assign job_start   = ((state_r == W_IDLE) || end_take);``
@@ -174,7 +176,7 @@ takes a few minutes of wall time on 8 jobs.
      - killed
      -
    * - 6
-     - ``aud_rcp_ops.sv:123``
+     - ``aud_rcp_ops.sv:117``
      - ``swap_add_sub``
      - ``s2_pp_mid      <= 25'(s1_pp_lh) + 25'(s1_pp_hl);``
      - ``s2_pp_mid      <= 25'(s1_pp_lh) - 25'(s1_pp_hl);``
@@ -206,7 +208,7 @@ takes a few minutes of wall time on 8 jobs.
      - killed
      -
    * - 16
-     - ``aud_bat_rx.sv:192``
+     - ``aud_bat_rx.sv:191``
      - ``swap_equality``
      - ``if (i_tlast && ((count_r + 1'b1) != {1'b0, header_r.beats})) begin``
      - ``if (i_tlast && ((count_r + 1'b1) == {1'b0, header_r.beats})) begin``
@@ -230,7 +232,7 @@ takes a few minutes of wall time on 8 jobs.
      - killed
      -
    * - 20
-     - ``aud_buf_qstate.sv:356``
+     - ``aud_buf_qstate.sv:450``
      - ``swap_add_sub``
      - ``nxt.send.slot  = {1'b0, cm_last_new[SLOT_W-1:0]} + 1'b1;``
      - ``nxt.send.slot  = {1'b0, cm_last_new[SLOT_W-1:0]} - 1'b1;``
@@ -246,7 +248,7 @@ takes a few minutes of wall time on 8 jobs.
      - killed
      -
    * - 23
-     - ``aud_agg_stream.sv:306``
+     - ``aud_agg_stream.sv:284``
      - ``swap_add_sub``
      - ``sent_fresh_nxt = sent_fresh_r + 1'b1;``
      - ``sent_fresh_nxt = sent_fresh_r - 1'b1;``
@@ -262,7 +264,7 @@ takes a few minutes of wall time on 8 jobs.
      - killed
      -
    * - 25
-     - ``aud_atf.sv:225``
+     - ``aud_atf.sv:798``
      - ``swap_add_sub``
      - ``for (int r = N_RADIO - 1; r >= 0; r--) begin``
      - ``for (int r = N_RADIO + 1; r >= 0; r--) begin``
@@ -270,7 +272,7 @@ takes a few minutes of wall time on 8 jobs.
      - waived
      - Equivalent, see section 7
    * - 26
-     - ``aud_agg_sweep.sv:573``
+     - ``aud_agg_sweep.sv:581``
      - ``swap_add_sub``
      - ``used_retries_r <= used_retries_r + 1'b1;``
      - ``used_retries_r <= used_retries_r - 1'b1;``
@@ -278,7 +280,7 @@ takes a few minutes of wall time on 8 jobs.
      - killed
      -
    * - 27
-     - ``aud_agg_stream.sv:345``
+     - ``aud_agg_stream.sv:318``
      - ``swap_add_sub``
      - ``bytes_r <= bytes_r + BYTES_W'(p2_cost_r);``
      - ``bytes_r <= bytes_r - BYTES_W'(p2_cost_r);``
@@ -286,7 +288,7 @@ takes a few minutes of wall time on 8 jobs.
      - killed
      -
    * - 28
-     - ``aud_bat_walk.sv:125``
+     - ``aud_bat_walk.sv:127``
      - ``swap_add_sub``
      - ``src_last_r <= 3'(N_SRC - 1);``
      - ``src_last_r <= 3'(N_SRC + 1);``
@@ -318,7 +320,7 @@ takes a few minutes of wall time on 8 jobs.
      - waived
      - Equivalent, see section 7
    * - 34
-     - ``aud_atf.sv:211``
+     - ``aud_atf.sv:204``
      - ``invert_condition``
      - ``if (requests[x] && RING_W'(x) > ptr) begin``
      - ``if (!(requests[x] && RING_W'(x) > ptr)) begin``
@@ -334,7 +336,7 @@ takes a few minutes of wall time on 8 jobs.
      - waived
      - Equivalent, see section 7
    * - 36
-     - ``aud_atf_ring.sv:401``
+     - ``aud_atf_ring.sv:447``
      - ``invert_condition``
      - ``if (!sums5_r.positive) begin``
      - ``if (!(!sums5_r.positive)) begin``
@@ -366,7 +368,7 @@ takes a few minutes of wall time on 8 jobs.
      - killed
      -
    * - 41
-     - ``aud_atf_ring.sv:432``
+     - ``aud_atf_ring.sv:483``
      - ``swap_add_sub``
      - ``past_end = i_now_us - front_r[j].end_lead;``
      - ``past_end = i_now_us + front_r[j].end_lead;``
@@ -379,6 +381,14 @@ takes a few minutes of wall time on 8 jobs.
      - ``end else if (sweep_active_r) begin``
      - ``end else if (!(sweep_active_r)) begin``
      - ``rcp_unit``
+     - killed
+     -
+   * - 43
+     - ``aud_ing.sv:85``
+     - ``stuck_reset``
+     - ``enable_r <= '0;``
+     - ``enable_r <= '1;``
+     - ``ing_unit``
      - killed
      -
 
