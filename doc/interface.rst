@@ -716,8 +716,9 @@ empty batch or a dropped candidate. The station then leaves the taken state
 and is placed again if it is servable. The correction of a completion
 (section 6.5) changes the deficit value only, never the list a station is in.
 
-A station that is evaluated with no backlogged TID of AC ``a`` loses its
-deficit on the ring, which is set to zero. A station that stops being
+A station that is evaluated with no backlogged TID of AC ``a`` loses a
+positive deficit on the ring, which is set to zero. A negative deficit is
+kept, so that the overdraw of its last batch is still repaid. A station that stops being
 servable for any other reason (sleep, TWT, a batch in flight, a withheld head
 frame, its radio mask, a disable) keeps its deficit and its credit round.
 

@@ -435,7 +435,7 @@ module aud_atf_ring
     end else if (entry5_r.state[1] && !i_serv) begin
       unlink          = 1'b1;
       new_entry.state = ST_OUT;
-      if (gone5_r) new_entry.deficit = '0;
+      if (gone5_r && !new_entry.deficit[DEF_W-1]) new_entry.deficit = '0;
     end else if (entry5_r.state[1]) begin
       stay = 1'b1;
     end else if (i_serv) begin
@@ -462,7 +462,7 @@ module aud_atf_ring
       // Old credit rounds are pulled up behind the current one, so that the
       // round counter never wraps onto them.
       if (!credited_now && !credited_next) new_entry.round = older_r;
-      if (gone5_r) new_entry.deficit = '0;
+      if (gone5_r && !new_entry.deficit[DEF_W-1]) new_entry.deficit = '0;
     end
   end
 

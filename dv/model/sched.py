@@ -169,11 +169,12 @@ class Ledger:
             # A correction may have come before the loss or after it
             for item in entry.pending:
                 item[3] = False
+            # A negative deficit is kept
             if certain:
                 entry.lost = (entry.low, entry.high, close)
-                entry.low = entry.high = Fraction(0)
+                entry.low, entry.high = min(entry.low, Fraction(0)), min(entry.high, Fraction(0))
             else:
-                entry.widen(Fraction(0), Fraction(0))
+                entry.widen(min(entry.low, Fraction(0)), min(entry.high, Fraction(0)))
 
     def backlog_maybe_kept(self, sta, ac, cycle):
         """A frame admitted before the loss was judged may have kept the deficit."""

@@ -267,7 +267,7 @@ class Model:
         if member.state == TAKEN:
             return
         if not any(self.backlog[sta][tid] for tid in AC_TIDS[ac]):
-            member.deficit = 0
+            member.deficit = min(member.deficit, 0)
         if self.servable(sta, radio, ac):
             if member.state == OUT:
                 self.place(sta, radio, ac)
