@@ -187,24 +187,25 @@ fails ``a_cmd_room`` at step 14, when the 8-entry commit queue of
 ==========
 
 ``make formal`` runs ``formal/run``. It starts every ``*.sby`` job in
-``formal/``, four at a time (``FORMAL_JOBS``), each limited to 1,200 s
+``formal/``, four at a time (``FORMAL_JOBS``), each limited to 3,000 s
 (``FORMAL_TIME_LIMIT``). A job that does not end in PASS (a failed, unknown or
 timed-out proof) fails the target. Each job leaves its log and any trace in
 ``build/formal/<job>/``.
 
-The results of one run on a shared 8-core machine are given below.
+The results of one run of ``.ci/run`` on a shared 8-core machine, with the
+other targets running beside it, are given below.
 
-===========  ======  ======
+===========  ======  =======
 Job          Result  Time
-===========  ======  ======
-atf          pass    268 s
-bat_del      pass    5 s
-bat_win      pass    2 s
-buf_free     pass    45 s
-ing_occ      pass    1 s
-===========  ======  ======
+===========  ======  =======
+atf          pass    1,141 s
+bat_del      pass    11 s
+bat_win      pass    9 s
+buf_free     pass    60 s
+ing_occ      pass    2 s
+===========  ======  =======
 
-The whole target took 269 s, set by the ``atf`` job.
+The whole target took 1,143 s, set by the ``atf`` job.
 
 4. Planted Faults
 =================
