@@ -122,7 +122,7 @@ def main():
     parser.add_argument("--coverage", action="store_true", help="line coverage (Verilator)")
     parser.add_argument("--root", type=Path, default=DV.parent, help="source tree")
     parser.add_argument("--out", type=Path, help="build folder")
-    parser.add_argument("--build-timeout", type=int, default=900)
+    parser.add_argument("--build-timeout", type=int, default=3600)
     parser.add_argument("--report", type=Path, help="write each test's status as JSON")
     parser.add_argument("--list", action="store_true")
     args = parser.parse_args()
