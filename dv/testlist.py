@@ -148,7 +148,7 @@ TESTS += [
              plusargs=("+target=airtime",)),
     top_test("top_target_fairness_deploy", "test_top_targets", seed=55, timeout=7200,
              plusargs=("+target=fairness_deploy",),
-             known_issue="a station's airtime share off by about 120% of its weighted share"),
+             known_issue="a station's airtime share off by 119% of its weighted share"),
 ]
 
 TESTS += [

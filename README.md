@@ -98,9 +98,9 @@ target clock.
 | --- | --- | --- | --- |
 | Enqueue and dequeue rate, 1,024 stations, buffer 92% to 94% full, 10% loss | 120 M/s each | 120.0 M/s enqueue, 134.6 M/s dequeue | `make test` (`top_target_throughput`) |
 | First MPDU after the request, three radios at once, and MPDU rate within batches of 1 to 1,024 MPDUs | 40 cycles, 0.8 per cycle | 24 cycles, 0.992 per cycle | `make test` (`top_target_batch`) |
-| First MPDU after every request, scheduler cases | 40 cycles | up to 81 cycles (known issue) | `make test` (`top_sched_*`, `top_plan_latency`) |
-| Airtime share, 64 stations, weights 1 to 4, deployment frame lengths, 4,000 batches | within 3% | one station off by 127% (known issue) | `make test` (`top_target_fairness_deploy`) |
-| Airtime share, limit case of the fairness rule | within 3% | one station off by 3.14% (known issue) | `make test` (`top_target_fairness`) |
+| First MPDU after every request, scheduler cases | 40 cycles | up to 108 cycles (known issue) | `make test` (`top_sched_*`, `top_plan_latency`) |
+| Airtime share, 64 stations, weights 1 to 4, deployment frame lengths, 4,000 batches | within 3% | one station off by 119% (known issue) | `make test` (`top_target_fairness_deploy`) |
+| Airtime share, limit case of the fairness rule | within 3% | every station within 2.58% (3.27% over the 31 whole rounds in the window) | `make test` (`top_target_fairness`) |
 | Completions of one-MPDU batches returned at once, one radio | 25 cycles each | 16 cycles each (also 16 on three radios) | `make test` (`top_completion_rate`) |
 | Reciprocal relative error, all 65,535 codes | 2^-22 | 0.2742 x 2^-22 (code 64,265) | `make test` (`rcp_recip_exhaustive`) |
 | Batch airtime error, codes 200 to 65,535 at the top level | 0.05% | 0.0183% | `make test` (`top_target_airtime`) |
@@ -112,95 +112,82 @@ target clock.
 | Clock at the slow corner, full size, synthesis with a layout estimate | 480 MHz | met, +3 ps at 2,083 ps | `make synth` |
 | Cells, registers, area, full size | | 370,849 cells, 78,733 registers, 688,736 um^2 | `make synth` |
 | RAM macros, full size | | 104 SRAM (2,048 x 39), 1,044 register files (128 x 64) | `make synth` |
-| Gate-level smoke test of the synthesized top at 64 stations and 1,024 blocks, started from unknown values | every control output known after reset | passes | `make gate` |
-| Unit layouts at 64 stations and 1,024 blocks | every net routed, no DRC, no negative slack at WC and BC | all 7 units pass, worst setup +66.7 ps (aud_buf, WC), worst hold +14.2 ps (aud_buf, BC), each routed netlist proved equal to its RTL | `make pnr` |
+| Gate-level smoke test of the synthesized top at 64 stations and 1,024 blocks, started from unknown values | every control output known after reset | passed on the RTL before this release's scheduler, sweep and completion changes, not run again | `make gate` |
+| Unit layouts at 64 stations and 1,024 blocks | every net routed, no DRC, no negative slack at WC and BC | all 7 units pass, worst setup +66.7 ps (aud_buf, WC), worst hold +14.2 ps (aud_buf, BC), each routed netlist proved equal to its RTL, on the RTL before this release's scheduler, sweep and completion changes, not run again | `make pnr` |
 
 ## Known issues
 
 Each line gives the issue and its reason. Tests marked as known issues in
 `dv/testlist.py` run in `make test` and are reported, but do not fail it.
 
-- The scheduler was rewritten on rings of servable stations in this release,
-  and its top-level fairness tests fail (`top_sched_rv01`,
-  `top_sched_out_at_close`, `top_target_fairness`, `top_target_fairness_deploy`,
-  `top_plan_cases_fairness`, which passed on the previous scheduler). A station
-  that closes a batch with credit left goes back to the current list only if
-  it is servable then. When its other TID still waits for a completion it
-  leaves the lists, and the lists swap without it, because the swap waits
-  only for taken stations. It comes back with one new credit. A station that
-  needs several batches per round therefore misses rounds when its
-  completions take about a round to return (up to about 2,000 cycles in
-  `top_target_fairness`), and its deficit saturates at
-  `WEIGHT x QUANTUM + TXOP_LIMIT` when rounds are short against that time
-  (`top_sched_out_at_close`, 58%). The RTL follows the specification here, so
-  the swap rule must be settled first. The scheduler's unit tests pass and do
-  not reach this case.
-- A station out of the lists keeps its deficit when it is evaluated without
-  backlog, for example at the placement after a close that sent its last
-  frames. Only a linked station loses it, at unlink, while the specification
-  (section 7.2) zeroes it at every such evaluation. With the zeroing added,
-  the completion's correction leaves a deficit just above zero, the station
-  is served without a credit, and `bad_start_sn_retry_limit` and
-  `cx_block_relinks` (`top_plan_cases`) get batches of one frame. The rule is
-  left as it is until this is settled.
-- The first MPDU comes up to 81 cycles after the request (`top_sched_scale`,
-  `top_sched_rv02`, `top_sched_rv05`, `top_plan_latency`). Most late requests
-  follow the take of the ring's last station by the same radio. The lists do
-  not swap while that station is taken, so the next candidate appears only
-  after its close has placed it again (14 cycles on average). The rest follow
-  an open that fails because another radio holds the station-TID, whose busy
-  event withdraws the candidate about 12 cycles late.
-- `top_sched_events` and two cases of `top_plan_latency` see `NO_STATION`
-  while the model counts stations as servable. Not yet traced.
-- `dr09_empty_reasons` (`top_review`, which passed on the previous
-  scheduler) ends with one frame of its station still queued. The test clears
-  `LIFETIME` while the frames it set to expire may still be queued, and its
-  drain runs no radio, so the test may expect more than the specification
-  gives. Not yet confirmed.
-- A lane that skips a head the aging sweep marked expired forces a sweep
-  visit of its queue, which releases it whatever the `LIFETIME`. A skip that
-  meets another forced visit still waiting is dropped and relies on the lane
-  skipping again when the station is next presented.
-- `make soak` on 2026-12-20 found a hang in seeds 3 and 4, since fixed. Lanes
-  that skipped heads the aging sweep had marked before `LIFETIME` was cleared
-  forced one sweep visit after another, and each forced visit read on through
-  every marked frame of its queue. Posted queues and the pass then got no
-  peek, so a queue withheld for an expired head was never released. A forced
-  peek now never follows another one, and the read ends at a marked frame
-  past the released prefix (`agg_unit`, `test_sweep_skip_storm`). Seed 3
-  then hung on station 610, whose expired head was posted but never peeked,
-  because posted queues were taken lowest first and lower ones were posted
-  again after every visit. They are now taken in turn
-  (`test_sweep_post_turns`). Seed 1 stopped on a BlockAckReq that the
-  specification allows and the model did not (`top_stress_directed`). With
-  the first of these fixes, seeds 1 and 4 pass (150,595 and 166,130
-  descriptors, 1,599,486 and 1,779,503 cycles). With both, seed 3 stops at
-  cycle 491,436 of its first phase on `NO_STATION` while station 233 TID 7 is
-  servable, the scheduler issue above. Seed 2 was not rerun.
-- The continuous integration script took 38 minutes on a shared, loaded
-  8-core machine (`doc/coverage.rst`), over the half-hour aim. The coverage
-  step, which runs every test again on Verilator, takes about half of it.
-- A completion whose batch record is stored more than about 96 cycles after
-  the completion arrives is drained as a protocol error, which leaves the
-  queue busy. Buffer arbitration keeps commits well inside that bound in
-  every test, but no bound is guaranteed.
-- Completion walks run one at a time, so under back-to-back batches on three
-  radios completions wait in the radios' streams for thousands of cycles.
+- The first MPDU comes later than 40 cycles after some requests on a ring
+  with a servable station: up to 96 cycles in `top_sched_scale`, while a wave
+  of sleep commits clears the front of ring (0, BE) one ring update at a time,
+  and up to 108 cycles in `top_plan_latency` (`twt_group_end`), 41 to 44 in two
+  more of its cases and 42 in `top_sched_rv02`. The cases of
+  `top_plan_latency` and `top_sched_rv02` met 40 cycles (worst 39 and 40) with
+  the scheduler changes of this release alone, and rose when the aging sweep
+  and completion path changes were merged beside them. The cause is not yet
+  traced.
+- Fairness with deployment frame lengths is far off: one station's share is
+  off by 119% in `top_target_fairness_deploy` (39% before the
+  completion path was sped up). Not yet traced. The limit case of the fairness
+  rule (`top_target_fairness`) meets the 3%.
+- A station whose batches are cut by its window, byte or MPDU limit needs
+  several batches per round, but each of its TIDs waits for its completion
+  before it can be opened again. While both wait, it is not servable, and
+  the other stations take its share, so `top_sched_rv01` (station 3 off by
+  +132%) and `top_sched_out_at_close` (completions held 300 to 400 cycles,
+  station 1 off by +231%) fail. `top_plan_cases_fairness` is off by 8.6% at
+  extreme rates. Holding the round for such a station would stall the lane
+  for the completion time and break the 40-cycle bound.
+- `top_sched_rv02` also finds that radio 1 takes the stations it shares with
+  radio 0 too rarely. Not yet traced.
+- `top_sched_events_toggle` sees no TIM bit of a sleeper clear while traffic
+  runs, although every sleeper's frames expire and every bit is right at
+  quiescence. It passed before the aging sweep changes of this release were
+  merged. Not yet traced.
+- A TWT commit that ends the current period of a linked station takes effect
+  within the settle bound, not 16 cycles after the commit
+  (`doc/interface.rst`, section 8.1), because the builder's recheck holds only
+  the committed `TWT_START`.
+- A completion that misses while its radio's lane holds an open is held, with
+  ready low, until that open ends. The hold has no fixed bound, so a radio
+  must keep taking MPDU beats while its completion input is held.
+- Completion walks run one at a time, at 16 cycles for a one-MPDU batch
+  (`top_completion_rate`). That keeps up with one radio, but three radios
+  building one-MPDU batches back to back need about 8 cycles.
+- `make soak` was run on 2026-12-20 on parts of this RTL, not on the final
+  one. It first found a hang: lanes that skipped heads the aging sweep had
+  marked before `LIFETIME` was cleared forced one sweep visit after another,
+  posted queues then got no peek, and a queue withheld for an expired head
+  was never released. With the sweep fixed, seeds 1 and 4 passed (150,595
+  and 166,130 descriptors), and seed 3 passed with the scheduler changes
+  merged too (149,871 descriptors, 1,485,579 cycles). Seed 2 stopped at cycle
+  876,460 on the model's check of a `TXOP_SHORT` answer for a queue the model
+  counts empty. That run had neither the completion path change nor a later
+  model correction of the same check, and it was not run again.
+CI_LINE
 - The empty-batch reason `WINDOW` cannot occur, because the first frame of a
   batch is always at the window start. Its cover point is left out
   (`doc/testplan.rst`).
 - The 1R1W arrays are tiled from 128 x 64 register files (1,044 macros at
   full size). The scheduler's next and previous station RAMs use 10 of 64
-  bits, so a two-port SRAM or packed links would cut this area.
+  bits, so a two-port SRAM or packed links would cut this area. The forced
+  visit flags of the aging sweep add about 8,200 registers.
 - The `atf` proof is bounded at depth 14 and reaches no presented candidate,
   so takes and closes are not exercised by it (`doc/formal.rst`). The
   ring-update protocol model has 2 stations, one ring and one queue state per
-  station, and leaves out the completion correction
-  (`doc/protocol_model.rst`).
+  station, leaves out the completion correction, and still sends a close
+  through the pending flag, while the RTL now places the closed station in
+  the close job itself (`doc/protocol_model.rst`).
+- `rtl/aud_agg_lane.sv` is past 600 lines of logic and is not yet split.
 - The wrap of the 16-bit admission time stamp (67 seconds) is not reached in
   simulation.
 - The layout runs unit by unit at 64 stations and 1,024 blocks, not as one
   block at full size, because the full block is far past 40,000 cells
-  (`syn/README.rst`).
+  (`syn/README.rst`). `make pnr` and `make gate` were last run on the RTL
+  before this release's scheduler, aging sweep and completion path changes,
+  and were not run again.
 - One mutant is waived on an argument and two are proved equivalent
   (`doc/mutants.rst`).
