@@ -639,6 +639,24 @@ async def complete_later(env, radio, batch):
 QUIET_ANSWER = 20000   # cycles allowed for a request at quiescence
 
 
+async def quiesce_sleepers(env, sleeper_data, release, awake, cfgs):
+    """Wait for the sleepers' data frames to be released, wake the awake group,
+    check the TIM bitmaps and ask every ring once, so the model judges
+    NO_STATION and a batch for a sleeper fails it."""
+    limit = env.cycle + release
+    while any(frame.state != RETURNED for frame in sleeper_data):
+        assert env.cycle < limit, "sleeping stations' data frames not released by the sweep"
+        await env.wait_cycles(5000)
+    for sta in awake:
+        cfgs[sta] = await env.configure_station(sta, replace(cfgs[sta], sleep=False))
+    await env.wait_cycles(2 * env.model.settle_bound() + 2000)
+    await env.check_tim()
+    answers = await ask_every_ring(env)
+    await env.wait_cycles(2000)
+    env.model._judge_no_station(final=True)
+    return answers
+
+
 async def ask_every_ring(env):
     """One request on every ring, each answer awaited for at most QUIET_ANSWER cycles."""
     answers = []
@@ -750,19 +768,7 @@ async def event_stress(dut):
     # Quiescence: data frames of the sleepers expire, management frames stay
     sleeper_data = [frame for frame in env.model.frames.values()
                     if frame.desc.sta in STRESS_SLEEPERS and frame.desc.cls == 0]
-    limit = env.cycle + STRESS_RELEASE
-    while any(frame.state != RETURNED for frame in sleeper_data):
-        assert env.cycle < limit, "sleeping stations' data frames not released by the sweep"
-        await env.wait_cycles(5000)
-    for sta in STRESS_AWAKE:
-        cfgs[sta] = await env.configure_station(sta, replace(cfgs[sta], sleep=False))
-    await env.wait_cycles(2 * env.model.settle_bound() + 2000)
-    await env.check_tim()
-
-    # Every ring once: the model judges NO_STATION, and a batch for a sleeper fails it
-    answers = await ask_every_ring(env)
-    await env.wait_cycles(2000)
-    env.model._judge_no_station(final=True)
+    answers = await quiesce_sleepers(env, sleeper_data, STRESS_RELEASE, STRESS_AWAKE, cfgs)
     env.report("event stress", [(f"radio {requester.radio.index}", requester.summary())
                                 for requester in requesters] + [
         ("rings at quiescence (radio, AC, answer)", answers),
@@ -875,19 +881,7 @@ async def event_stress_toggle(dut):
     # Quiescence: every data frame of the sleepers expires, so their TIM bits clear
     sleeper_data = [frame for frame in env.model.frames.values()
                     if frame.desc.sta in TOGGLE_SLEEPERS]
-    limit = env.cycle + TOGGLE_RELEASE
-    while any(frame.state != RETURNED for frame in sleeper_data):
-        assert env.cycle < limit, "sleeping stations' data frames not released by the sweep"
-        await env.wait_cycles(5000)
-    for sta in TOGGLE_AWAKE:
-        cfgs[sta] = await env.configure_station(sta, replace(cfgs[sta], sleep=False))
-    await env.wait_cycles(2 * env.model.settle_bound() + 2000)
-    await env.check_tim()
-
-    # Every ring once
-    answers = await ask_every_ring(env)
-    await env.wait_cycles(2000)
-    env.model._judge_no_station(final=True)
+    answers = await quiesce_sleepers(env, sleeper_data, TOGGLE_RELEASE, TOGGLE_AWAKE, cfgs)
     env.report("event stress with TIM clears", [(f"radio {requester.radio.index}",
                                                  requester.summary())
                                                 for requester in requesters] + [
