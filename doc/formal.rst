@@ -198,14 +198,15 @@ other targets running beside it, are given below.
 ===========  ======  =======
 Job          Result  Time
 ===========  ======  =======
-atf          pass    1,141 s
-bat_del      pass    11 s
-bat_win      pass    9 s
-buf_free     pass    60 s
-ing_occ      pass    2 s
+atf          pass    620 s
+bat_del      pass    16 s
+bat_win      pass    6 s
+buf_free     pass    49 s
+ing_occ      pass    0 s
 ===========  ======  =======
 
-The whole target took 1,143 s, set by the ``atf`` job.
+The whole target took 622 s, set by the ``atf`` job. An earlier run on the
+same machine under a heavier load took 1,141 s for the ``atf`` job.
 
 4. Planted Faults
 =================

@@ -89,7 +89,11 @@ outside CI. The tools that run each step are listed in `tools/README.rst`.
 
 ## Measured results
 
-Only figures that a make target measured on the current RTL are given here.
+Figures are those a make target measured on the current RTL, with these
+exceptions: `make synth` ran before the last change of the scheduler's
+deficit rule, which added a sign test to the ring update, and `make pnr`
+and `make gate` ran before this release's scheduler, sweep and completion
+changes. None of the three was run again.
 The simulated figures come from `make test` (entry of `dv/testlist.py` in
 parentheses), at the cycle level, and are converted to rates at the 480 MHz
 target clock.
@@ -109,8 +113,8 @@ target clock.
 | Line and branch coverage of the RTL, all tests on Verilator | 90% each, every cover point hit | 99.5% of lines, 99.2% of branches, all 36 cover points hit | `make coverage` |
 | Proofs at 4 stations and 16 blocks | | 4 jobs by k-induction, 1 bounded to depth 14, all pass | `make formal` |
 | Protocol models | no error | three models explored in full, no error (ring-update model: 1,262,295 states) | `make model` |
-| Clock at the slow corner, full size, synthesis with a layout estimate | 480 MHz | met, +3 ps at 2,083 ps | `make synth` |
-| Cells, registers, area, full size | | 370,849 cells, 78,733 registers, 688,736 um^2 | `make synth` |
+| Clock at the slow corner, full size, synthesis with a layout estimate | 480 MHz | met, +1 ps at 2,083 ps | `make synth` |
+| Cells, registers, area, full size | | 445,019 cells, 92,099 registers, 698,792 um^2 | `make synth` |
 | RAM macros, full size | | 104 SRAM (2,048 x 39), 1,044 register files (128 x 64) | `make synth` |
 | Gate-level smoke test of the synthesized top at 64 stations and 1,024 blocks, started from unknown values | every control output known after reset | passed on the RTL before this release's scheduler, sweep and completion changes, not run again | `make gate` |
 | Unit layouts at 64 stations and 1,024 blocks | every net routed, no DRC, no negative slack at WC and BC | all 7 units pass, worst setup +66.7 ps (aud_buf, WC), worst hold +14.2 ps (aud_buf, BC), each routed netlist proved equal to its RTL, on the RTL before this release's scheduler, sweep and completion changes, not run again | `make pnr` |
