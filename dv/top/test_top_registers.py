@@ -230,7 +230,9 @@ async def counters_against_model(dut):
     """Counters after random traffic with tail drop, loss and retry limits.
 
     HEADROOM 8 and ALPHA -8 (-7 for VO) hold a station-TID to about 255 (511)
-    descriptors, so the bursts of BURSTS are partly dropped.
+    descriptors, so the bursts of BURSTS are partly dropped. Each burst goes
+    to a station that sleeps while the burst is admitted, because the radios
+    could otherwise drain its queue as fast as it fills.
     """
     env = await start_env(dut, watchdog_cycles=400000)
 
@@ -239,7 +241,7 @@ async def counters_against_model(dut):
     await env.set_headroom(8)
     for ac, alpha in ((BK, -8), (BE, -8), (VI, -8), (VO, -7)):
         await env.configure_ac(ac, alpha=alpha, **({"retry": 2} if ac == VI else {}))
-    await setup_stations(env, COUNT_STATIONS, rates=(400, 8000))
+    configs = await setup_stations(env, COUNT_STATIONS, rates=(400, 8000))
 
     # Random traffic and bursts
     env.backpressure(ingress=0.1, egress=0.2, mpdu=0.2, bar=0.2)
@@ -248,8 +250,12 @@ async def counters_against_model(dut):
     traffic = cocotb.start_soon(host_traffic(env, COUNT_STATIONS, 800, invalid=0.02))
     bursts = {}
     for sta, tid, count in BURSTS:
+        await env.configure_station(sta, replace(configs[sta], sleep=True))
+        await env.cycles(STA_SETTLE + APB_SLACK)
         bursts[(sta, tid)] = [env.send(sta, tid, env.rng.randint(60, 400))
                               for _ in range(count)]
+        await env.ingress_idle()
+        await env.configure_station(sta, configs[sta])
         await env.cycles(env.rng.randint(100, 600))
     await traffic
     await env.drain(limit=300000)
