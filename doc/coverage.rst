@@ -91,23 +91,22 @@ Every RTL file                 From ```ifndef SYNTHESIS`` to  Assertions, and th
 ==========
 
 The coverage of each unit after the exclusions is given below, from the
-``make coverage`` run of the continuous integration script on the RTL with
-the scheduler on rings of servable stations. Every cover point of
-``doc/testplan.rst`` was hit in that run.
+``make coverage`` run of the continuous integration script on this release's
+RTL. Every cover point of ``doc/testplan.rst`` was hit in that run.
 
 ==========  =========  =========  ========  ==========  ==========  ========
 Unit        Lines      Covered    Lines %   Branches    Covered     Branch %
 ==========  =========  =========  ========  ==========  ==========  ========
-agg         773        765        99.0      310         308         99.4
-atf         791        786        99.4      218         216         99.1
-bat         545        541        99.3      192         188         97.9
-buf         640        639        99.8      234         233         99.6
+agg         819        811        99.0      320         318         99.4
+atf         872        867        99.4      246         243         98.8
+bat         565        563        99.6      202         198         98.0
+buf         645        644        99.8      244         243         99.6
 csr         260        260        100.0     56          56          100.0
 fifo        24         24         100.0     14          14          100.0
 ing         151        151        100.0     46          46          100.0
 ram         30         30         100.0     16          16          100.0
 rcp         201        201        100.0     32          32          100.0
-all         3415       3397       99.5      1118        1109        99.2
+all         3567       3551       99.6      1176        1166        99.1
 ==========  =========  =========  ========  ==========  ==========  ========
 
 5. Simulator settings
@@ -125,6 +124,8 @@ rewritten in this way, so no setting is needed.
 ===========
 
 The whole continuous integration script (lint, test, elab, mutants,
-coverage and formal) took 37 minutes 39 seconds of wall time with 8 jobs on
-the shared eight-core machine, while other layout and simulation jobs ran
-beside it. Its coverage step alone took about 20 minutes of that.
+coverage and formal), with its six targets side by side in eight job slots,
+took 37 minutes 4 seconds of wall time on the shared eight-core machine,
+while other simulations ran beside it. The Verilator build of the top
+testbench took about 14 minutes of that, and the longest coverage runs
+followed it.

@@ -110,7 +110,7 @@ target clock.
 | Batch airtime error, codes 200 to 65,535 at the top level | 0.05% | 0.0183% | `make test` (`top_target_airtime`) |
 | Lane rate with three lanes, a completion walk and enqueue in the buffer | 0.8 per cycle | 1.0 per cycle | `make test` (`buf_unit`) |
 | First MPDU in the builder's unit test, no failed open and one | 40 cycles | 20 and 33 cycles | `make test` (`agg_unit`) |
-| Line and branch coverage of the RTL, all tests on Verilator | 90% each, every cover point hit | 99.5% of lines, 99.2% of branches, all 36 cover points hit | `make coverage` |
+| Line and branch coverage of the RTL, all tests on Verilator | 90% each, every cover point hit | 99.6% of lines, 99.1% of branches, all 36 cover points hit | `make coverage` |
 | Proofs at 4 stations and 16 blocks | | 4 jobs by k-induction, 1 bounded to depth 14, all pass | `make formal` |
 | Protocol models | no error | three models explored in full, no error (ring-update model: 1,262,295 states) | `make model` |
 | Clock at the slow corner, full size, synthesis with a layout estimate | 480 MHz | met, +1 ps at 2,083 ps | `make synth` |
@@ -171,7 +171,10 @@ Each line gives the issue and its reason. Tests marked as known issues in
   876,460 on the model's check of a `TXOP_SHORT` answer for a queue the model
   counts empty. That run had neither the completion path change nor a later
   model correction of the same check, and it was not run again.
-CI_LINE
+- The continuous integration script took 37 minutes on the shared 8-core
+  machine with other simulations running beside it, over the half-hour aim
+  (`doc/coverage.rst`). The Verilator build of the top testbench (about 14
+  minutes there) and the longest coverage runs after it set that time.
 - The empty-batch reason `WINDOW` cannot occur, because the first frame of a
   batch is always at the window start. Its cover point is left out
   (`doc/testplan.rst`).
