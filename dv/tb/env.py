@@ -237,12 +237,16 @@ class Env:
         cycle = await self.write(regs.CTRL, int(on))
         self.model.enable.set(cycle, bool(on))
 
-    async def configure_ac(self, ac, **values):
-        cfg = AcConfig(**{**self.model.ac_cfg[ac].now.__dict__, **values})
+    async def stage_ac(self, cfg):
+        """Write the AC staging registers, without the commit."""
         for address, value in ((regs.AC_TXOP, cfg.txop), (regs.AC_QUANTUM, cfg.quantum),
                                (regs.AC_LIFETIME, cfg.lifetime), (regs.AC_RETRY, cfg.retry),
                                (regs.AC_ALPHA, cfg.alpha & 0xF)):
             await self.write(address, value)
+
+    async def configure_ac(self, ac, **values):
+        cfg = AcConfig(**{**self.model.ac_cfg[ac].now.__dict__, **values})
+        await self.stage_ac(cfg)
         refused = ac_refusal(cfg) is not None
         cycle = await self.write(regs.AC_CMD, ac | regs.AC_COMMIT, error=refused)
         self.model.ac_commit(ac, cfg, cycle, refused)

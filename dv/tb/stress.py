@@ -501,10 +501,7 @@ class Stress:
             ac = rng.randrange(N_AC)
             cfg = replace(env.model.ac_cfg[ac].now, txop=rng.randint(2000, 64000),
                           quantum=rng.randint(200, 8000), retry=rng.randint(1, 15))
-            for address, value in ((regs.AC_TXOP, cfg.txop), (regs.AC_QUANTUM, cfg.quantum),
-                                   (regs.AC_LIFETIME, cfg.lifetime), (regs.AC_RETRY, cfg.retry),
-                                   (regs.AC_ALPHA, cfg.alpha & 0xF)):
-                await env.write(address, value)
+            await env.stage_ac(cfg)
 
             async def write():
                 await self.request_handshake()

@@ -453,10 +453,7 @@ async def retry_limit_raised_at_completion(dut):
     _, _, batch = await radio.request_batch(VI, 60000)
     assert batch.sns[0] == first, f"retry of SN {first} not first in the batch {batch.sns}"
     cfg = replace(env.model.ac_cfg[VI].now, retry=3)
-    for address, value in ((regs.AC_TXOP, cfg.txop), (regs.AC_QUANTUM, cfg.quantum),
-                           (regs.AC_LIFETIME, cfg.lifetime), (regs.AC_RETRY, cfg.retry),
-                           (regs.AC_ALPHA, cfg.alpha & 0xF)):
-        await env.write(address, value)
+    await env.stage_ac(cfg)
     committed = await env.write(regs.AC_CMD, VI | regs.AC_COMMIT)
     env.model.ac_commit(VI, cfg, committed, False)
     radio.complete(batch, lost={first}, ssn=first)
@@ -508,10 +505,7 @@ async def retry_limit_raised_after_repeat_failure(dut):
     _, _, batch = await env.radios[1].request_batch(VI, 60000)
     assert batch.sns[0] == first, f"retry of SN {first} not first in the batch {batch.sns}"
     cfg = replace(env.model.ac_cfg[VI].now, retry=3)
-    for address, value in ((regs.AC_TXOP, cfg.txop), (regs.AC_QUANTUM, cfg.quantum),
-                           (regs.AC_LIFETIME, cfg.lifetime), (regs.AC_RETRY, cfg.retry),
-                           (regs.AC_ALPHA, cfg.alpha & 0xF)):
-        await env.write(address, value)
+    await env.stage_ac(cfg)
     env.radios[1].complete(batch, lost={first}, ssn=first)
     committed = await env.write(regs.AC_CMD, VI | regs.AC_COMMIT)
     env.model.ac_commit(VI, cfg, committed, False)
