@@ -90,10 +90,6 @@ module aud_agg_lane
 );
 
   localparam int ATTEMPT_W = 3;
-  localparam int TAGQ_W = 2 + ATTEMPT_W;
-  localparam int TAGQ_N = 4;
-  localparam int CLOSE_W = $bits(def_upd_t);
-  localparam int CCW = $clog2(CLOSE_DEPTH + 1);
 
   typedef enum logic [2:0] {
     L_IDLE   = 3'd0,
@@ -102,11 +98,6 @@ module aud_agg_lane
     L_STREAM = 3'd3,
     L_EMPTY  = 3'd4
   } lane_state_e;
-
-  typedef struct packed {
-    op_tag_e              kind;
-    logic [ATTEMPT_W-1:0] attempt;
-  } op_rec_t;
 
   // Request
   lane_state_e                 state_r;
@@ -127,6 +118,7 @@ module aud_agg_lane
   logic                        take;
   logic        [    STA_W-1:0] sta_r;
   logic        [    TID_W-1:0] tid_r;
+  queue_t                      cand_queue;
   logic        [   TXOP_W-1:0] t_deficit_r;
   logic        [   TXOP_W-1:0] t_first_r;
   logic        [   TXOP_W-1:0] t_rest_r;
@@ -135,21 +127,19 @@ module aud_agg_lane
   logic        [ATTEMPT_W-1:0] attempt_r;
   logic        [   TXOP_W-1:0] t_deficit;
   logic        [   TXOP_W-1:0] t_limit;
+  logic                        waiting;
+  logic                        span_valid;
 
-  // Window open
-  logic                        open_want_r;
-  logic                        have_rsp_r;
-  logic                        open_ok_r;
-  open_rsp_t                   rsp_r;
-
-  // Reader
-  logic                        rd_want_r;
-  logic                        rd_owed_r;
-  logic                        rd_mine_r;
-  logic                        have_info_r;
-  logic                        info_empty_r;
-  queue_t                      rd_queue_r;
-  logic                        rd_accept;
+  // Window and reader opens
+  logic                        have_rsp;
+  logic                        open_ok;
+  open_rsp_t                   rsp;
+  logic                        rd_want;
+  logic                        rd_owed;
+  logic                        rd_mine;
+  logic                        have_info;
+  logic                        info_empty;
+  queue_t                      rd_queue;
 
   // Station entry, recheck and rate
   logic                        have_chk;
@@ -159,13 +149,14 @@ module aud_agg_lane
   logic        [   RATE_W-1:0] rate;
   recip_t                      recip;
 
-  // Budgets
-  logic                        first_issued_r;
-  logic                        rest_issued_r;
-  logic                        have_first_r;
-  logic                        have_rest_r;
-  logic        [  BYTES_W-1:0] budget_first_r;
-  logic        [  BYTES_W-1:0] budget_rest_r;
+  // Budgets and airtime
+  logic                        have_first;
+  logic                        have_rest;
+  logic        [  BYTES_W-1:0] budget_first;
+  logic        [  BYTES_W-1:0] budget_rest;
+  logic                        res_airtime;
+  logic                        air_op;
+  logic                        air_res;
 
   // Outcome
   logic                        drop;
@@ -182,48 +173,9 @@ module aud_agg_lane
   logic                        read_end;
   logic                        read_dropped;
 
-  // Commit, record and airtime
-  logic                        commit_pend_r;
-  commit_t                     commit_r;
-  logic                        rec_pend_r;
-  batch_rec_t                  rec_r;
-  logic                        air_op_r;
-  logic                        air_res_r;
-  logic        [  BYTES_W-1:0] air_bytes_r;
-  logic        [   RATE_W-1:0] air_rate_r;
-  recip_t                      air_recip_r;
-  logic        [    AIR_W-1:0] estimate_r;
-
-  // Close queue
+  // Commit, record and close
+  logic                        rec_pend;
   logic                        close_push;
-  def_upd_t                    close_data;
-  logic                        zero_close;
-  logic                        air_close_r;
-  logic        [    STA_W-1:0] air_sta_r;
-  logic        [     AC_W-1:0] air_ac_r;
-  logic                        close_full;
-  logic                        close_empty;
-  logic        [      CCW-1:0] close_count;
-  logic        [  CLOSE_W-1:0] close_head;
-
-  // Arithmetic port
-  logic                        op_valid_r;
-  op_t                         op_r;
-  logic                        op_free;
-  logic                        op_load;
-  op_t                         op_nxt;
-  op_rec_t                     op_tag_nxt;
-  logic                        want_airtime;
-  logic                        air_now;
-  logic                        want_first;
-  logic                        want_rest;
-  logic                        tagq_full;
-  logic                        tagq_empty;
-  logic        [          2:0] tagq_count;
-  op_rec_t                     tagq_head;
-  logic                        res_first;
-  logic                        res_rest;
-  logic                        res_airtime;
 
   // ==========================================================================
   // Request and candidate
@@ -240,8 +192,7 @@ module aud_agg_lane
   // next to the airtime close of the previous batch, and while a reader
   // open of a dropped candidate still waits for its handshake. The next
   // candidate is taken in the cycle that drops the previous one.
-  assign close_room = close_count <= CCW'(CLOSE_DEPTH - 3);
-  assign take = (state_r == L_CAND || drop) && (cand_valid != '0) && close_room && !rd_want_r;
+  assign take = (state_r == L_CAND || drop) && (cand_valid != '0) && close_room && !rd_want;
 
   assign o_take_valid = take;
   assign o_take_ac = ac_r;
@@ -353,93 +304,48 @@ module aud_agg_lane
     end
   end
 
-  // ==========================================================================
-  // Window open
-  // ==========================================================================
+  assign cand_queue = {sta_r, tid_r};
+  assign waiting = (state_r == L_WAIT);
 
-  // The tracker takes one record for every successful open of a context, so
-  // the next open waits for the record of the previous one.
-  assign o_open_valid = open_want_r && !rec_pend_r;
-  assign o_open_queue = {sta_r, tid_r};
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      open_want_r <= 1'b0;
-      have_rsp_r  <= 1'b0;
-    end else if (take) begin
-      open_want_r <= 1'b1;
-      have_rsp_r  <= 1'b0;
-    end else begin
-      if (o_open_valid && i_open_ready) begin
-        open_want_r <= 1'b0;
-      end
-      if (i_open_rsp_valid) begin
-        have_rsp_r <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_open_rsp_valid) begin
-      open_ok_r <= i_open_ok;
-      rsp_r     <= i_open_rsp;
-    end
-  end
+  // Both spans are ready from the second cycle of the wait
+  assign span_valid = waiting && (wait_cnt_r != 2'd0);
 
   // ==========================================================================
-  // Reader
+  // Window and reader opens
   // ==========================================================================
 
-  // The reader open waits for the window open handshake. An earlier snapshot
-  // could predate the completion walk that clears busy, and the open would
-  // then succeed on stale counts. A reader open that was asserted is
-  // completed even when its candidate is dropped, and the read is then ended
-  // by a commit of zero.
-  assign o_rd_open_valid = rd_want_r && !rd_owed_r && (!open_want_r || i_open_ready && o_open_valid);
-  assign o_rd_open_queue = {sta_r, tid_r};
-  assign rd_accept = o_rd_open_valid && i_rd_open_ready;
-  assign read_dropped = drop && (rd_mine_r || o_rd_open_valid);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rd_want_r   <= 1'b0;
-      rd_owed_r   <= 1'b0;
-      rd_mine_r   <= 1'b0;
-      have_info_r <= 1'b0;
-    end else begin
-      if (take) begin
-        rd_want_r <= 1'b1;
-        rd_mine_r <= 1'b0;
-      end else if (rd_accept) begin
-        rd_want_r <= 1'b0;
-        rd_mine_r <= (state_r == L_WAIT) && !drop;
-      end else if (drop) begin
-        rd_want_r <= rd_want_r && o_rd_open_valid;
-        rd_mine_r <= 1'b0;
-      end
-
-      if (rd_accept) begin
-        rd_owed_r   <= 1'b1;
-        have_info_r <= 1'b0;
-      end else begin
-        if (o_commit_valid && i_commit_ready) begin
-          rd_owed_r <= 1'b0;
-        end
-        if (i_rd_info_valid) begin
-          have_info_r <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (rd_accept) begin
-      rd_queue_r <= o_rd_open_queue;
-    end
-    if (i_rd_info_valid) begin
-      info_empty_r <= (i_rd_info.retries == '0) && (i_rd_info.fresh == '0);
-    end
-  end
+  aud_agg_open u_open (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_take          (take),
+      .i_drop          (drop),
+      .i_wait          (waiting),
+      .i_queue         (cand_queue),
+      .o_open_valid    (o_open_valid),
+      .i_open_ready    (i_open_ready),
+      .o_open_queue    (o_open_queue),
+      .i_open_rsp_valid(i_open_rsp_valid),
+      .i_open_ok       (i_open_ok),
+      .i_open_rsp      (i_open_rsp),
+      .i_rec_pend      (rec_pend),
+      .o_rd_open_valid (o_rd_open_valid),
+      .i_rd_open_ready (i_rd_open_ready),
+      .o_rd_open_queue (o_rd_open_queue),
+      .i_rd_info_valid (i_rd_info_valid),
+      .i_rd_info       (i_rd_info),
+      .i_commit_valid  (o_commit_valid),
+      .i_commit_ready  (i_commit_ready),
+      .o_have_rsp      (have_rsp),
+      .o_open_ok       (open_ok),
+      .o_rsp           (rsp),
+      .o_rd_want       (rd_want),
+      .o_rd_owed       (rd_owed),
+      .o_rd_mine       (rd_mine),
+      .o_have_info     (have_info),
+      .o_info_empty    (info_empty),
+      .o_rd_queue      (rd_queue),
+      .o_read_dropped  (read_dropped)
+  );
 
   // ==========================================================================
   // Station entry, recheck and rate
@@ -473,109 +379,39 @@ module aud_agg_lane
   );
 
   // ==========================================================================
-  // Arithmetic port
+  // Budgets and airtime
   // ==========================================================================
 
-  // The airtime of a closed batch goes first, its record holds up the next
-  // open.
-  assign air_now = read_end && close.kind == CLOSE_SENT;
-  assign want_airtime = air_op_r || air_now;
-  assign want_first = (state_r == L_WAIT) && have_rate && (wait_cnt_r != 2'd0) && !first_issued_r;
-  assign want_rest    = (state_r == L_WAIT) && have_rate && (wait_cnt_r != 2'd0)
-                      && first_issued_r && !rest_issued_r;
-  assign op_free = !op_valid_r || i_op_ready;
-  assign op_load = op_free && !tagq_full && (want_airtime || want_first || want_rest);
-
-  always_comb begin
-    op_nxt             = '0;
-    op_nxt.radio       = RADIO_W'(RADIO);
-    op_tag_nxt.attempt = attempt_r;
-    if (want_airtime) begin
-      op_nxt.kind     = OP_AIRTIME;
-      op_nxt.bytes    = air_op_r ? air_bytes_r : close.bytes;
-      op_nxt.rate     = air_op_r ? air_rate_r : rate;
-      op_nxt.recip    = air_op_r ? air_recip_r : recip;
-      op_tag_nxt.kind = TAG_AIRTIME;
-    end else begin
-      op_nxt.kind     = OP_BUDGET;
-      op_nxt.span     = want_first ? t_first_r : t_rest_r;
-      op_nxt.rate     = rate;
-      op_nxt.recip    = recip;
-      op_tag_nxt.kind = want_first ? TAG_BUDGET_FIRST : TAG_BUDGET_REST;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      op_valid_r <= 1'b0;
-    end else if (op_load) begin
-      op_valid_r <= 1'b1;
-    end else if (i_op_ready) begin
-      op_valid_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (op_load) begin
-      op_r <= op_nxt;
-    end
-  end
-
-  assign o_op_valid = op_valid_r;
-  assign o_op       = rcp_op_t'(op_r);
-
-  aud_fifo #(
-      .DEPTH(TAGQ_N),
-      .WIDTH(TAGQ_W)
-  ) u_tag_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (op_load),
-      .i_data (op_tag_nxt),
-      .o_full (tagq_full),
-      .i_pop  (i_res_valid),
-      .o_data (tagq_head),
-      .o_empty(tagq_empty),
-      .o_count(tagq_count)
+  aud_agg_ops #(
+      .RADIO    (RADIO),
+      .ATTEMPT_W(ATTEMPT_W)
+  ) u_ops (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_take        (take),
+      .i_attempt     (attempt_r),
+      .i_span_valid  (span_valid),
+      .i_span_first  (t_first_r),
+      .i_span_rest   (t_rest_r),
+      .i_have_rate   (have_rate),
+      .i_rate        (rate),
+      .i_recip       (recip),
+      .i_read_end    (read_end),
+      .i_close_kind  (close.kind),
+      .i_close_bytes (close.bytes),
+      .o_op_valid    (o_op_valid),
+      .i_op_ready    (i_op_ready),
+      .o_op          (o_op),
+      .i_res_valid   (i_res_valid),
+      .i_res_bytes   (i_res[BYTES_W-1:0]),
+      .o_have_first  (have_first),
+      .o_have_rest   (have_rest),
+      .o_budget_first(budget_first),
+      .o_budget_rest (budget_rest),
+      .o_res_airtime (res_airtime),
+      .o_air_op      (air_op),
+      .o_air_res     (air_res)
   );
-
-  // Budgets of a dropped candidate are discarded by their attempt number
-  assign res_airtime = i_res_valid && (tagq_head.kind == TAG_AIRTIME);
-  assign res_first   = i_res_valid && (tagq_head.kind == TAG_BUDGET_FIRST)
-                     && (tagq_head.attempt == attempt_r);
-  assign res_rest    = i_res_valid && (tagq_head.kind == TAG_BUDGET_REST)
-                     && (tagq_head.attempt == attempt_r);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || take) begin
-      have_first_r   <= 1'b0;
-      have_rest_r    <= 1'b0;
-      first_issued_r <= 1'b0;
-      rest_issued_r  <= 1'b0;
-    end else begin
-      if (op_load && op_tag_nxt.kind == TAG_BUDGET_FIRST) begin
-        first_issued_r <= 1'b1;
-      end
-      if (op_load && op_tag_nxt.kind == TAG_BUDGET_REST) begin
-        rest_issued_r <= 1'b1;
-      end
-      if (res_first) begin
-        have_first_r <= 1'b1;
-      end
-      if (res_rest) begin
-        have_rest_r <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (res_first) begin
-      budget_first_r <= i_res[BYTES_W-1:0];
-    end
-    if (res_rest) begin
-      budget_rest_r <= i_res[BYTES_W-1:0];
-    end
-  end
 
   // ==========================================================================
   // Stream
@@ -584,12 +420,12 @@ module aud_agg_lane
   // A failed open is dropped in the cycle after its reply, without waiting
   // for the other reads. The reply is registered first because the take
   // that follows goes out to the scheduler in the same cycle.
-  assign drop_open = (state_r == L_WAIT) && have_rsp_r && !open_ok_r;
-  assign drop_check = (state_r == L_WAIT) && have_rsp_r && open_ok_r && have_chk && !chk_ok;
+  assign drop_open = waiting && have_rsp && !open_ok;
+  assign drop_check = waiting && have_rsp && open_ok && have_chk && !chk_ok;
   assign drop = drop_open || drop_check;
-  assign all_in = have_rsp_r && open_ok_r && have_chk && chk_ok && rd_mine_r
-                && have_info_r && have_first_r && have_rest_r;
-  assign stream_start = (state_r == L_WAIT) && !drop && all_in;
+  assign all_in = have_rsp && open_ok && have_chk && chk_ok && rd_mine
+                && have_info && have_first && have_rest;
+  assign stream_start = waiting && !drop && all_in;
 
   always_comb begin
     stream_cfg              = '0;
@@ -597,14 +433,14 @@ module aud_agg_lane
     stream_cfg.tid          = tid_r;
     stream_cfg.ac           = ac_r;
     stream_cfg.tag          = tag_r;
-    stream_cfg.ssn          = rsp_r.ssn;
-    stream_cfg.next_sn      = rsp_r.next_sn;
-    stream_cfg.win          = rsp_r.win;
-    stream_cfg.budget_first = budget_first_r;
-    stream_cfg.budget_rest  = budget_rest_r;
+    stream_cfg.ssn          = rsp.ssn;
+    stream_cfg.next_sn      = rsp.next_sn;
+    stream_cfg.win          = rsp.win;
+    stream_cfg.budget_first = budget_first;
+    stream_cfg.budget_rest  = budget_rest;
     stream_cfg.limits       = limits;
     stream_cfg.lifetime     = lifetime_r;
-    stream_cfg.empty        = info_empty_r;
+    stream_cfg.empty        = info_empty;
   end
 
   assign empty_valid = (state_r == L_EMPTY);
@@ -637,140 +473,55 @@ module aud_agg_lane
   );
 
   // ==========================================================================
-  // Commit, record and airtime
+  // Commit, record and close
   // ==========================================================================
 
   assign read_end = (state_r == L_STREAM) && close_valid;
 
   assign o_skip_valid = read_end && close.kind == CLOSE_SKIP;
-  assign o_skip_queue = {sta_r, tid_r};
+  assign o_skip_queue = cand_queue;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      commit_pend_r <= 1'b0;
-      rec_pend_r    <= 1'b0;
-      air_op_r      <= 1'b0;
-      air_res_r     <= 1'b0;
-    end else begin
-      if (read_end || read_dropped) begin
-        commit_pend_r <= 1'b1;
-      end else if (o_commit_valid && i_commit_ready) begin
-        commit_pend_r <= 1'b0;
-      end
-
-      if (read_end || drop_check) begin
-        rec_pend_r <= 1'b1;
-      end else if (o_rec_valid && i_rec_ready) begin
-        rec_pend_r <= 1'b0;
-      end
-
-      if (air_now && !op_load) begin
-        air_op_r <= 1'b1;
-      end else if (op_load && want_airtime) begin
-        air_op_r  <= 1'b0;
-        air_res_r <= 1'b1;
-      end else if (res_airtime) begin
-        air_res_r <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (read_end || read_dropped) begin
-      commit_r       <= '0;
-      commit_r.queue <= (read_dropped && !rd_mine_r) ? o_rd_open_queue : rd_queue_r;
-      if (read_end) begin
-        commit_r.retries  <= close.sent_retries;
-        commit_r.fresh    <= close.sent_fresh;
-        commit_r.last_new <= close.last_new;
-      end
-    end
-
-    if (read_end || drop_check) begin
-      rec_r          <= '0;
-      rec_r.queue    <= {sta_r, tid_r};
-      rec_r.radio    <= RADIO_W'(RADIO);
-      rec_r.ac       <= ac_r;
-      rec_r.tag      <= tag_r;
-      rec_r.first_sn <= rsp_r.next_sn;
-      if (read_end) begin
-        rec_r.retries <= close.sent_retries;
-        rec_r.fresh   <= close.sent_fresh;
-      end
-    end
-
-    if (read_end) begin
-      air_sta_r   <= sta_r;
-      air_ac_r    <= ac_r;
-      air_bytes_r <= close.bytes;
-      air_rate_r  <= rate;
-      air_recip_r <= recip;
-    end
-
-    if (res_airtime) begin
-      estimate_r <= i_res;
-    end
-  end
-
-  // The buffer takes a commit only after the snapshot of its read
-  assign o_commit_valid = commit_pend_r && rd_owed_r && have_info_r;
-  assign o_commit       = commit_r;
-
-  always_comb begin
-    o_rec          = rec_r;
-    o_rec.estimate = (rec_r.retries != '0 || rec_r.fresh != '0) ? estimate_r : '0;
-  end
-  assign o_rec_valid = rec_pend_r && !commit_pend_r && !air_op_r && !air_res_r;
-
-  // ==========================================================================
-  // Close queue
-  // ==========================================================================
-
-  // The close of a sent batch is pushed with its airtime result, or waits in
-  // air_close_r while a zero close is pushed in the same cycle.
-  assign zero_close  = drop || (read_end && close.kind != CLOSE_SENT);
-  assign close_push  = zero_close || air_close_r || res_airtime;
-
-  always_comb begin
-    close_data       = '0;
-    close_data.radio = RADIO_W'(RADIO);
-    if (zero_close) begin
-      close_data.ac  = ac_r;
-      close_data.sta = sta_r;
-    end else begin
-      close_data.ac    = air_ac_r;
-      close_data.sta   = air_sta_r;
-      close_data.delta = air_close_r ? -estimate_r : -i_res;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      air_close_r <= 1'b0;
-    end else if (res_airtime && zero_close) begin
-      air_close_r <= 1'b1;
-    end else if (!zero_close) begin
-      air_close_r <= 1'b0;
-    end
-  end
-
-  aud_fifo #(
-      .DEPTH(CLOSE_DEPTH),
-      .WIDTH(CLOSE_W)
-  ) u_close_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (close_push),
-      .i_data (close_data),
-      .o_full (close_full),
-      .i_pop  (o_close_valid && i_close_ready),
-      .o_data (close_head),
-      .o_empty(close_empty),
-      .o_count(close_count)
+  aud_agg_close #(
+      .RADIO      (RADIO),
+      .CLOSE_DEPTH(CLOSE_DEPTH)
+  ) u_close (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_drop         (drop),
+      .i_drop_check   (drop_check),
+      .i_station      (sta_r),
+      .i_tid          (tid_r),
+      .i_ac           (ac_r),
+      .i_tag          (tag_r),
+      .i_first_sn     (rsp.next_sn),
+      .i_read_end     (read_end),
+      .i_read_dropped (read_dropped),
+      .i_close_kind   (close.kind),
+      .i_last_new     (close.last_new),
+      .i_sent_retries (close.sent_retries),
+      .i_sent_fresh   (close.sent_fresh),
+      .i_rd_owed      (rd_owed),
+      .i_rd_mine      (rd_mine),
+      .i_have_info    (have_info),
+      .i_rd_queue     (rd_queue),
+      .i_rd_open_queue(o_rd_open_queue),
+      .i_res_airtime  (res_airtime),
+      .i_res          (i_res),
+      .i_air_op       (air_op),
+      .i_air_res      (air_res),
+      .o_commit_valid (o_commit_valid),
+      .i_commit_ready (i_commit_ready),
+      .o_commit       (o_commit),
+      .o_rec_valid    (o_rec_valid),
+      .i_rec_ready    (i_rec_ready),
+      .o_rec          (o_rec),
+      .o_rec_pend     (rec_pend),
+      .o_close_valid  (o_close_valid),
+      .i_close_ready  (i_close_ready),
+      .o_close        (o_close),
+      .o_close_push   (close_push),
+      .o_close_room   (close_room)
   );
-
-  assign o_close_valid = !close_empty;
-  assign o_close       = def_upd_t'(close_head);
 
 `ifndef SYNTHESIS
   // ==========================================================================
@@ -816,10 +567,6 @@ module aud_agg_lane
       |=> state_r == L_EMPTY && empty_reason_r == RSN_NO_STATION)
   else $error("aud_agg_lane: dead ring not answered");
 
-  a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) close_push |-> !close_full)
-  else $error("aud_agg_lane: close queue overflow");
-
   a_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_req_valid && !o_req_ready |=> i_req_valid && $stable(
@@ -833,81 +580,6 @@ module aud_agg_lane
       {o_mpdu_tdata, o_mpdu_tlast}
   ))
   else $error("aud_agg_lane: MPDU beat changed before ready");
-
-  a_open_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_open_valid && !i_open_ready |=> o_open_valid && $stable(
-      o_open_queue
-  ))
-  else $error("aud_agg_lane: open changed before ready");
-
-  a_rd_open_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_rd_open_valid && !i_rd_open_ready |=> o_rd_open_valid && $stable(
-      o_rd_open_queue
-  ))
-  else $error("aud_agg_lane: reader open changed before ready");
-
-  a_commit_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_commit_valid && !i_commit_ready |=> o_commit_valid && $stable(
-      o_commit
-  ))
-  else $error("aud_agg_lane: commit changed before ready");
-
-  a_rec_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_rec_valid && !i_rec_ready |=> o_rec_valid && $stable(
-      o_rec
-  ))
-  else $error("aud_agg_lane: record changed before ready");
-
-  a_op_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_op_valid && !i_op_ready |=> o_op_valid && $stable(
-      o_op
-  ))
-  else $error("aud_agg_lane: operation changed before ready");
-
-  a_rec_after_commit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rec_valid |-> !o_commit_valid)
-  else $error("aud_agg_lane: record before its commit");
-
-  a_no_expired_release :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rec_valid |-> o_rec.expired == '0)
-  else $error("aud_agg_lane: record releases expired frames");
-
-  a_result_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_res_valid |-> !tagq_empty)
-  else $error("aud_agg_lane: result with no operation");
-
-  a_ops_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) tagq_count <= 3'(TAGQ_N))
-  else $error("aud_agg_lane: operation tags over their bound");
-
-  a_commit_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      read_end || read_dropped |-> !commit_pend_r)
-  else $error("aud_agg_lane: second commit while one is pending");
-
-  a_rec_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_end || drop_check |-> !rec_pend_r)
-  else $error("aud_agg_lane: second record while one is pending");
-
-  a_air_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      read_end && close.kind == CLOSE_SENT |-> !air_op_r && !air_res_r && !air_close_r)
-  else $error("aud_agg_lane: airtime of two batches at once");
-
-  a_rsp_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_open_rsp_valid |-> !open_want_r && !have_rsp_r && state_r == L_WAIT)
-  else $error("aud_agg_lane: unexpected open response");
-
-  a_info_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rd_info_valid |-> rd_owed_r && !have_info_r)
-  else $error("aud_agg_lane: unexpected reader info");
 
   a_no_req_before_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_init_done |-> !o_req_ready)
