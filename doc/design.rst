@@ -385,6 +385,13 @@ cycles apart.
 4. Batch start
 ==============
 
+Each lane (``aud_agg_lane``) holds the request state machine and the
+candidate take. Its submodules are the window and reader opens
+(``aud_agg_open``), the station recheck and rate read (``aud_agg_fetch``),
+the budget and airtime operations (``aud_agg_ops``), the frame walk
+(``aud_agg_stream``) and the commit, record and close queue
+(``aud_agg_close``).
+
 A lane answers a request in the steps below. The figures are the cycles
 measured in the unit test of ``aud_agg`` with the real latencies of ``aud_rcp``,
 which gave 20 cycles to the first MPDU beat, and 33 when the first

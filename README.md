@@ -188,7 +188,6 @@ Each line gives the issue and its reason. Tests marked as known issues in
   station, leaves out the completion correction, and still sends a close
   through the pending flag, while the RTL now places the closed station in
   the close job itself (`doc/protocol_model.rst`).
-- `rtl/aud_agg_lane.sv` is past 600 lines of logic and is not yet split.
 - The wrap of the 16-bit admission time stamp (67 seconds) is not reached in
   simulation.
 - The layout runs unit by unit at 64 stations and 1,024 blocks, not as one
