@@ -173,10 +173,12 @@ Airtime correction (6.5)       ``rcp_unit`` (``airtime_accuracy``),            `
                                ``top_target_airtime``, ``top_corners``
                                (``rate_update_in_flight``)
 Rings, deficits (7.1, 7.2)     ``atf_unit``, ``atf_mutants``,
-                               ``top_sched_deficit_loss``
+                               ``top_sched_deficit_loss``,
+                               ``top_fair_deploy_burst``
 Fairness (7.3)                 ``atf_fairness``, ``top_plan_cases_fairness``,
                                ``top_target_fairness``,
-                               ``top_sched_out_at_close``
+                               ``top_sched_out_at_close``,
+                               ``top_fair_deploy_paced``
 Candidate order (7.4)          ``top_plan_cases`` (``shared_stage_*``),
                                ``top_target_batch``
 Station commits (8.1)          ``csr_regs``                                    ``c_commit_race``

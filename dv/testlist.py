@@ -197,6 +197,19 @@ TESTS += [
              plusargs=("+sched=deficit_loss",)),
 ]
 
+# ============================================================================
+# Airtime shares at deployment frame lengths
+# ============================================================================
+
+TESTS += [
+    top_test("top_fair_deploy_burst", "test_top_fair", seed=89, timeout=1200,
+             plusargs=("+fair=burst",),
+             known_issue="station 1 off by +93%: fast stations run out of queued frames and lose "
+                         "their deficit, as section 7.2 allows"),
+    top_test("top_fair_deploy_paced", "test_top_fair", seed=90, timeout=2400,
+             plusargs=("+fair=paced",)),
+]
+
 TESTS += [
     top_test("top_registers", "test_top_registers", seed=71, timeout=600),
     top_test("top_completion_rate", "test_top_completion", seed=72, timeout=600),
