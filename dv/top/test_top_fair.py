@@ -40,10 +40,12 @@ PLAN = {
     8: (1, 65535, 11454),
 }
 
-ST_OUT, ST_TAKEN = 0, 1
+ST_OUT, ST_TAKEN    = 0, 1
 JOB_CLOSE, JOB_CORR = 1, 2
-DEF_W = 32
-FRAC = 256
+DEF_W               = 32
+SUM_W               = 34
+SUM_LSB             = 7    # sum field of the stage 5 sums, above four flags and three matches
+FRAC                = 256
 
 
 def fair_test(group):
@@ -76,9 +78,10 @@ class RingCheck:
     """Replays the placement rule on every update of ring (0, BE).
 
     Each job at the decision stage is checked against the rule for the entry
-    it read, with the close or correction sum taken from the ring. Credits,
-    charges, corrections and lost deficits are counted per station and per
-    round, in deficit units with the fraction bits.
+    it read, with the close or correction sum taken from the ring before its
+    bound is applied. Credits, charges, corrections, lost deficits and
+    amounts cut by the bound are counted per station and per round, in
+    deficit units with the fraction bits.
     """
 
     def __init__(self, dut, credits, txop):
@@ -89,41 +92,47 @@ class RingCheck:
         self.departures = []
         self.rounds = 0
         self.counting = False
-        self.totals = {sta: dict(credits=0, charged=0, corrected=0, lost=0) for sta in credits}
+        self.totals = {sta: self.blank() for sta in credits}
         self.per_round = {}
         self.last_round = None
 
     def start_counting(self):
         self.counting = True
         for sta in self.totals:
-            self.totals[sta] = dict(credits=0, charged=0, corrected=0, lost=0)
+            self.totals[sta] = self.blank()
         self.rounds = 0
+
+    @staticmethod
+    def blank():
+        return dict(credits=0, charged=0, corrected=0, lost=0, saturated=0)
 
     def count(self, sta, key, value, number):
         if not self.counting:
             return
         self.totals[sta][key] += value
-        cell = self.per_round.setdefault(number, {}).setdefault(
-            sta, dict(credits=0, charged=0, corrected=0, lost=0, deficit=None))
+        cell = self.per_round.setdefault(number, {}).setdefault(sta, self.blank())
         cell[key] += value
 
-    def expect(self, sta, kind, special, old, clamped, number, cur, serv, gone, taken):
+    def expect(self, sta, kind, special, old, total, number, cur, serv, gone, taken):
         """State, round (None when only below the current round) and deficit after a job."""
         state, credit_round, deficit = old
         credit = self.credits[sta] * FRAC
         bound = credit + self.txop * FRAC
         closing = special and kind == JOB_CLOSE and state == ST_TAKEN
+        clamped = min(max(total, -bound), bound)
+        if special and clamped != total:
+            self.count(sta, "saturated", total - clamped, number)
 
         # Correction, or a close for a station no longer taken
         if special and not closing:
             if kind == JOB_CORR:
-                self.count(sta, "corrected", clamped - deficit, number)
+                self.count(sta, "corrected", total - deficit, number)
             return state, credit_round, clamped
         if taken and not closing:
             return old
 
         if closing:
-            self.count(sta, "charged", deficit - clamped, number)
+            self.count(sta, "charged", deficit - total, number)
             state, deficit = ST_OUT, clamped
 
         # Linked stations stay, or leave when no longer servable
@@ -173,12 +182,12 @@ class RingCheck:
             special = int(ring.special5_r.value)
             old = entry_fields(int(ring.entry5_r.value))
             new = entry_fields(int(ring.new_entry.value))
-            expected = self.expect(sta, kind, special, old, signed(int(ring.clamped.value)),
+            total = signed(int(ring.sums5_r.value) >> SUM_LSB & ((1 << SUM_W) - 1), SUM_W)
+            expected = self.expect(sta, kind, special, old, total,
                                    number, int(ring.cur_r.value), int(ring.i_serv.value),
                                    int(ring.gone5_r.value), int(ring.taken.value))
             if self.counting:
-                cell = self.per_round.setdefault(number, {}).setdefault(
-                    sta, dict(credits=0, charged=0, corrected=0, lost=0, deficit=None))
+                cell = self.per_round.setdefault(number, {}).setdefault(sta, self.blank())
                 cell["deficit"] = new[2]
             matches = expected[0] == new[0] and expected[2] == new[2] and (
                 new[1] == expected[1] if expected[1] is not None else new[1] < number)
@@ -266,7 +275,8 @@ async def deployment_shares(dut, name, pace):
         rows.append((f"station {sta} weight {weight} code {code:5d} length {length:5d}",
                      f"{count:3d} batches, share error {errors[sta]:+7.2%}, credits"
                      f" {total['credits']:3d} in {check.rounds} rounds, lost"
-                     f" {total['lost'] / FRAC / (weight * QUANTUM):5.1f} credits"))
+                     f" {total['lost'] / FRAC / (weight * QUANTUM):5.1f} credits, cut by the"
+                     f" bound {total['saturated'] / FRAC:.0f}"))
     rows.append(("ring rule departures", len(check.departures)))
     env.report(name, rows)
     results = os.environ.get("COCOTB_RESULTS_FILE")
