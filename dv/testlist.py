@@ -230,6 +230,17 @@ TESTS += [
              plusargs=("+stress=directed",)),
 ]
 
+# ============================================================================
+# Rules of the interface specification, one entry per rule group
+# ============================================================================
+
+TESTS += [
+    top_test(f"top_spec_{group}", "test_top_spec", seed=100 + index, timeout=900,
+             plusargs=(f"+spec={group}",))
+    for index, group in enumerate(("streams", "limits", "budget", "counters", "retry", "delete",
+                                   "stations", "timebase"))
+]
+
 # Soak seeds, listed only for make soak
 if os.environ.get("AUD_SOAK") == "1":
     TESTS += [

@@ -1,0 +1,833 @@
+# ============================================================================
+# test_top_spec.py  Interface rules checked against the specification figures
+# ============================================================================
+
+import math
+from collections import Counter
+from dataclasses import replace
+
+import cocotb
+from cocotb.triggers import RisingEdge
+
+from model.aud_model import APB_SLACK, RETURNED, StationConfig
+from model.records import (BE, BK, DATA, DISABLED, FLUSHED, INVALID, MGMT, NO_STATION, OK,
+                           RETRY_LIMIT, STATUS_NAME, TXOP_SHORT, VI, VO, BarRequest,
+                           Completion, mpdu_cost)
+from tb import regs
+from tb.env import start_env
+from tb.radio import MEASURED_MAX
+from tb.traffic import host_traffic, setup_stations
+
+# One testlist entry per rule group selects its test with +spec=<group>
+SELECTED = cocotb.plusargs.get("spec")
+
+
+def spec_test(group):
+    return cocotb.test(skip=SELECTED not in (None, group))
+
+
+# ============================================================================
+# Figures of the specification
+# ============================================================================
+
+TXOP_FULL     = 64000          # reset TXOP limit, 1/16 us
+TXOP_FIELD    = (1 << 18) - 1  # largest TXOP time of a request
+OVERHEAD      = 640            # reset OVERHEADr
+RATE_TOP      = 65535
+RATE_BOTTOM   = 4
+RATE_AT_RESET = 24
+COUNT_BOUND   = 32             # cycles from an event to its counter
+DELETE_BOUND  = 4              # cycles from a delete to INVALID descriptors
+COMMIT_BOUND  = 16             # cycles from a commit or delete to the scheduler
+SETTLE_BASE   = 64
+SETTLE_PER    = 4
+
+# o_irq follows an IRQ_ENABLE write 3 cycles after the access. The
+# specification gives no bound, so the level is sampled 8 cycles after.
+IRQ_SETTLE    = 8
+
+# ============================================================================
+# Port rules
+# ============================================================================
+
+HEADER_RESERVED = ((1 << 12) - 1) << 30 | ((1 << 14) - 1) << 50
+RECORD_RESERVED = 1 << 63 | ((1 << 11) - 1) << 85
+
+
+def value_of(signal):
+    value = signal.value
+    return int(value) if value.is_resolvable else None
+
+
+class PortWatch:
+    """Checks the stream rules of every port each cycle and logs APB and BlockAckReq transfers.
+
+    Signals are read right after the rising edge, as the stream monitors of
+    the environment read them, so the cycle stamps of both agree.
+    """
+
+    def __init__(self, env):
+        self.env = env
+        self.problems = []
+        self.apb = []
+        self.bars = []
+        self.headers = [[] for _ in range(3)]
+        cocotb.start_soon(self._run())
+
+    def problem(self, text):
+        if len(self.problems) < 20:
+            self.problems.append(text)
+            self.env.log.error("port rule: %s", text)
+
+    def _streams(self):
+        dut = self.env.dut
+        streams = [("egress", dut.egr_tvalid, dut.egr_tready, dut.egr_tdata, dut.egr_tlast)]
+        for radio in range(3):
+            streams.append((f"MPDU stream {radio}", getattr(dut, f"mpdu{radio}_tvalid"),
+                            getattr(dut, f"mpdu{radio}_tready"),
+                            getattr(dut, f"mpdu{radio}_tdata"),
+                            getattr(dut, f"mpdu{radio}_tlast")))
+            streams.append((f"BlockAckReq {radio}", getattr(dut, f"bar{radio}_tvalid"),
+                            getattr(dut, f"bar{radio}_tready"),
+                            getattr(dut, f"bar{radio}_tdata"), None))
+        return streams
+
+    async def _run(self):
+        dut = self.env.dut
+        streams = self._streams()
+        waiting = {}
+        in_batch = [False] * 3
+        header_next = [True] * 3
+        while True:
+            await RisingEdge(dut.clk)
+            if not value_of(dut.rst_n):
+                waiting.clear()
+                in_batch = [False] * 3
+                header_next = [True] * 3
+                continue
+            cycle = value_of(dut.cycle)
+
+            # Valid and data held until the transfer
+            for name, valid_signal, ready_signal, data_signal, last_signal in streams:
+                valid = value_of(valid_signal)
+                ready = value_of(ready_signal)
+                if valid is None:
+                    self.problem(f"{name} valid unknown at cycle {cycle}")
+                    continue
+                data = value_of(data_signal) if valid else None
+                last = value_of(last_signal) if valid and last_signal is not None else None
+                held = waiting.pop(name, None)
+                if held is not None and (not valid or (data, last) != held):
+                    self.problem(f"{name} dropped or changed a beat before its transfer at cycle"
+                                 f" {cycle}")
+                if not valid:
+                    continue
+                if data is None:
+                    self.problem(f"{name} data unknown with valid high at cycle {cycle}")
+                    continue
+                if not ready:
+                    waiting[name] = (data, last)
+                    continue
+                self._transfer(name, data, last, cycle, header_next, in_batch)
+
+            # A radio holds one request from its handshake to the last beat of its batch
+            for radio in range(3):
+                request = value_of(getattr(dut, f"req{radio}_valid"))
+                ready = value_of(getattr(dut, f"req{radio}_ready"))
+                if in_batch[radio] == "open" and ready:
+                    self.problem(f"o_req_ready of radio {radio} high at cycle {cycle} before the"
+                                 f" last beat of the batch it answers")
+                if in_batch[radio] == "done":
+                    in_batch[radio] = False
+                if request and ready:
+                    in_batch[radio] = "open"
+
+    def _transfer(self, name, data, last, cycle, header_next, in_batch):
+        if name == "egress":
+            record = Completion.decode(data)
+            if last != 1:
+                self.problem(f"completion record with tlast low at cycle {cycle}")
+            if data & RECORD_RESERVED:
+                self.problem(f"completion record with reserved bits set at cycle {cycle}:"
+                             f" {data & RECORD_RESERVED:#x}")
+            if not record.sn_valid and record.sn:
+                self.problem(f"completion record with sn {record.sn} and sn_valid clear at"
+                             f" cycle {cycle}")
+            if record.status > 5:
+                self.problem(f"completion record with status {record.status} at cycle {cycle}")
+        elif name.startswith("MPDU"):
+            radio = int(name[-1])
+            if header_next[radio]:
+                self.headers[radio].append((data, cycle))
+                if data & HEADER_RESERVED:
+                    self.problem(f"batch header of radio {radio} with reserved bits set at cycle"
+                                 f" {cycle}: {data & HEADER_RESERVED:#x}")
+            header_next[radio] = bool(last)
+            if last and in_batch[radio] == "open":
+                in_batch[radio] = "done"
+        else:
+            self.bars.append((int(name[-1]), BarRequest.decode(data), cycle))
+
+    def apb_accesses(self):
+        return self.apb
+
+    def check(self):
+        assert not self.problems, "; ".join(self.problems)
+
+
+async def watch_apb(env, log):
+    dut = env.dut
+    while True:
+        await RisingEdge(dut.clk)
+        if value_of(dut.apb_psel) and value_of(dut.apb_penable) and value_of(dut.apb_pready):
+            log.append((value_of(dut.cycle), value_of(dut.apb_pwrite), value_of(dut.apb_paddr),
+                        value_of(dut.apb_pwdata) or 0))
+
+
+async def start(dut, watchdog_cycles, **options):
+    env = await start_env(dut, watchdog_cycles=watchdog_cycles, **options)
+    env.watch = PortWatch(env)
+
+    # A shifted start or random loss would turn a single-frame batch into a retry
+    for radio in env.radios:
+        radio.configure(loss=0.0, ssn_shift=0.0)
+    cocotb.start_soon(watch_apb(env, env.watch.apb))
+    return env
+
+
+# ============================================================================
+# Helpers
+# ============================================================================
+
+def station(**values):
+    base = dict(enable=True, radios=0b001, weight=15, max_bytes=(1 << 24) - 1, max_mpdus=1024,
+                win=(2,) * 8)
+    base.update(values)
+    return StationConfig(**base)
+
+
+def reason(beats):
+    return beats[0][0] >> 15 & 7
+
+
+def state(env, desc):
+    return env.model.frames[desc.cookie]
+
+
+def status(env, desc):
+    frame = state(env, desc)
+    return frame.status if frame.state == RETURNED else None
+
+
+def all_returned(env, descs):
+    return all(status(env, desc) is not None for desc in descs)
+
+
+async def wait_for(env, condition, limit, what, step=8):
+    start_cycle = env.cycle
+    while not condition():
+        if env.cycle - start_cycle > limit:
+            raise AssertionError(f"{what} not seen within {limit} cycles")
+        await env.cycles(step)
+
+
+async def batch(env, radio, ac, txop, what):
+    """One batch with MPDUs, waiting out NO_STATION while the station is linked."""
+    _, beats, taken = await env.radios[radio].request_batch(ac, txop)
+    assert taken is not None, f"{what}: empty batch, reason {reason(beats)}"
+    return taken
+
+
+async def empty(env, radio, ac, txop, what):
+    """One request that must be answered by an empty batch other than NO_STATION."""
+    _, beats, taken = await env.radios[radio].request_batch(ac, txop)
+    assert taken is None, f"{what}: batch of {len(taken.frames)} MPDUs, expected none"
+    return reason(beats)
+
+
+async def complete(env, radio, taken, lost=(), measured=None):
+    env.radios[radio].complete(taken, lost=set(lost),
+                               measured=math.ceil(taken.estimate()) if measured is None
+                               else measured)
+    await env.radios[radio].accepted(taken)
+
+
+async def finish(env, **radio_settings):
+    settings = dict(acs=(BK, BE, VI, VO), txop=(TXOP_FULL, TXOP_FULL), loss=0.0,
+                    ssn_shift=0.0)
+    settings.update(radio_settings)
+    await env.start_radios(**settings)
+    await env.drain(limit=100000)
+    await env.check_quiescent()
+    env.watch.check()
+
+
+# ============================================================================
+# Stream rules under backpressure (sections 2.1, 3, 5.2)
+# ============================================================================
+
+@spec_test("streams")
+async def stream_rules(dut):
+    """Random traffic with stalls on every stream, drops, invalid descriptors and loss.
+
+    HEADROOM 16,000 and ALPHA -8 on BK hold a BK queue to 6 descriptors, so
+    bursts are partly dropped. A VI retry limit of 1 makes every VI loss a
+    BlockAckReq request.
+    """
+    env = await start(dut, watchdog_cycles=200000)
+    await env.set_headroom(16000)
+    await env.configure_ac(BK, alpha=-8)
+    await env.configure_ac(VI, retry=1)
+    stations = [3, 17, 200, 1023]
+    await setup_stations(env, stations, rates=(2000, 30000))
+    env.backpressure(ingress=0.2, egress=0.5, mpdu=0.4, bar=0.6)
+    await env.start_radios(acs=(BK, BE, VI, VO), txop=(0, 30000), gap=(0, 30), loss=0.2,
+                           delay=(10, 200))
+    await host_traffic(env, stations, 1200, invalid=0.05, lengths=(1, 2000))
+    await env.drain(limit=150000)
+    await env.check_quiescent()
+    seen = Counter(STATUS_NAME[frame.status] for frame in env.model.frames.values())
+    reasons = Counter(reason([header]) for radio in env.watch.headers for header in radio)
+    env.report("stream rules", [("records", dict(seen)), ("batch reasons", dict(reasons)),
+                                ("BlockAckReq requests", len(env.watch.bars))])
+    assert seen["DROPPED"] and seen["INVALID"] and seen["OK"], f"statuses {dict(seen)}"
+    env.watch.check()
+
+
+# ============================================================================
+# Batch limits at 1 and at their maximum (sections 5.2, 6.3)
+# ============================================================================
+
+async def batch_sizes(env, sta, count, length, lost=None):
+    """Sizes of the batches that carry count frames of TID 0, and their first SNs."""
+    descs = [env.send(sta, 0, length) for _ in range(count)]
+    await env.ingress_idle()
+    sizes, firsts = [], []
+    while not all_returned(env, descs):
+        if not any(state(env, desc).state in ("queued", "retry") for desc in descs):
+            await env.cycles(16)
+            continue
+        taken = await batch(env, 0, BE, TXOP_FULL, f"station {sta}")
+        assert taken.sta == sta, f"batch for station {taken.sta}, expected {sta}"
+        sizes.append(len(taken.frames))
+        firsts.append(taken.sns[0])
+        await complete(env, 0, taken, lost=lost(len(sizes), taken) if lost else ())
+    return sizes, firsts
+
+
+@spec_test("limits")
+async def batch_limits(dut):
+    """MPDU limits of 1 and 1,024, windows of 64, 256 and 1,024, the byte limit at equality."""
+    env = await start(dut, watchdog_cycles=200000)
+    await env.configure_ac(BE, quantum=65535)
+    cases = [
+        # name, station, entry, frames, length, expected sizes
+        ("MPDU limit 1",             10, station(max_mpdus=1), 3, 100, [1, 1, 1]),
+        ("window 64",                11, station(win=(0,) * 8), 80, 64, [64, 16]),
+        ("window 256",               12, station(win=(1,) * 8), 300, 64, [256, 44]),
+        ("window and MPDU limit 1,024", 13, station(), 1030, 64, [1024, 6]),
+        ("byte limit of 5 MPDUs",    14, station(max_bytes=5 * mpdu_cost(100)), 10, 100, [5, 5]),
+        ("byte limit 1 byte short",  15, station(max_bytes=5 * mpdu_cost(100) - 1), 10, 100,
+         [4, 4, 2]),
+    ]
+    rows, problems = [], []
+    for name, sta, cfg, count, length, expected in cases:
+        await env.configure_station(sta, cfg)
+        await env.set_rate(0, sta, RATE_TOP)
+        await env.rate_source.wait()
+        await env.cycles(70)
+        sizes, _ = await batch_sizes(env, sta, count, length)
+        rows.append((name, f"batches of {sizes}, expected {expected}"))
+        if sizes != expected:
+            problems.append(f"{name}: batches of {sizes}, expected {expected}")
+
+    # A retry at the window start keeps every newer frame out of a window of 64
+    await env.configure_station(16, station(win=(0,) * 8))
+    await env.set_rate(0, 16, RATE_TOP)
+    await env.rate_source.wait()
+    await env.cycles(70)
+    sizes, firsts = await batch_sizes(
+        env, 16, 100, 64, lost=lambda index, taken: {taken.sns[0]} if index == 1 else set())
+    rows.append(("window 64, first frame lost", f"batches of {sizes} from SNs {firsts}"))
+    if sizes != [64, 1, 36] or firsts != [0, 0, 64]:
+        problems.append(f"window 64 with a lost first frame: batches of {sizes} from SNs"
+                        f" {firsts}, expected [64, 1, 36] from [0, 0, 64]")
+    env.report("batch limits", rows)
+    await finish(env)
+    assert not problems, "; ".join(problems)
+
+
+# ============================================================================
+# Byte budget at both ends of the rate range (sections 3.7, 5.2, 8.5)
+# ============================================================================
+
+def budget(txop, code, overhead=OVERHEAD):
+    return (max(txop - overhead, 0) * code) // 512
+
+
+async def one_frame(env, radio, ac, tid, length, txop, fits, what):
+    """A single frame and a request whose B1 it must fit exactly or miss."""
+    desc = env.send(20, tid, length)
+    await env.ingress_idle()
+    if fits:
+        taken = await batch(env, radio, ac, txop, what)
+        assert [frame.desc.cookie for frame in taken.frames] == [desc.cookie], \
+            f"{what}: batch of {len(taken.frames)} MPDUs"
+        await complete(env, radio, taken)
+    else:
+        code = await empty(env, radio, ac, txop, what)
+        assert code == TXOP_SHORT, f"{what}: reason {code}, expected TXOP_SHORT"
+    return desc
+
+
+async def frame_fits(env, radio, ac, txop, what):
+    taken = await batch(env, radio, ac, txop, what)
+    assert len(taken.frames) == 1, f"{what}: batch of {len(taken.frames)} MPDUs"
+    await complete(env, radio, taken)
+
+
+@spec_test("budget")
+async def budget_at_rate_ends(dut):
+    """B1 at codes 4, 24 (reset) and 65,535, refused rate updates and a station above NUM_STA.
+
+    Station 20 is served for BE on radio 2 at the reset rate, for VI on radio 0
+    at code 4 and for VO on radio 1 at code 65,535. Each frame costs exactly
+    B1 or the next multiple of 4 above it.
+    """
+    env = await start(dut, watchdog_cycles=120000)
+    await env.configure_station(20, station(radios=0b111, max_mpdus=1))
+    await env.cycles(40)
+
+    # Reset rate on radio 2
+    assert budget(7040, RATE_AT_RESET) == 300 and budget(7039, RATE_AT_RESET) == 299
+    assert budget(7126, RATE_AT_RESET) == 304 and budget(7125, RATE_AT_RESET) == 303
+    env.send(20, 0, 296)
+    await env.ingress_idle()
+    code = await empty(env, 2, BE, 7039, "code 24, B1 299, cost 300")
+    assert code == TXOP_SHORT, f"code 24, B1 299: reason {code}"
+    await frame_fits(env, 2, BE, 7040, "code 24, B1 300, cost 300")
+
+    # TXOP limit below the request
+    await env.configure_ac(BE, txop=7040)
+    await env.cycles(COMMIT_BOUND + 4)
+    await one_frame(env, 2, BE, 0, 297, TXOP_FIELD, False, "TXOP limit 7,040, cost 304")
+    await env.configure_ac(BE, txop=TXOP_FULL)
+    await env.cycles(COMMIT_BOUND + 4)
+
+    # Code 4 on radio 0
+    await env.set_rate(0, 20, RATE_BOTTOM)
+    await env.rate_source.wait()
+    await env.cycles(70)
+    assert budget(63616, RATE_BOTTOM) == 492 and budget(63615, RATE_BOTTOM) == 491
+    env.send(20, 4, 488)
+    await env.ingress_idle()
+    code = await empty(env, 0, VI, 63615, "code 4, B1 491, cost 492")
+    assert code == TXOP_SHORT, f"code 4, B1 491: reason {code}"
+    await frame_fits(env, 0, VI, 63616, "code 4, B1 492, cost 492")
+
+    # Code 65,535 on radio 1
+    await env.set_rate(1, 20, RATE_TOP)
+    await env.rate_source.wait()
+    await env.cycles(70)
+    assert budget(656, RATE_TOP) == 2047 and budget(657, RATE_TOP) == 2175
+    await one_frame(env, 1, VO, 6, 2040, 656, True, "code 65,535, B1 2,047, cost 2,044")
+    env.send(20, 6, 2041)
+    await env.ingress_idle()
+    code = await empty(env, 1, VO, 656, "code 65,535, B1 2,047, cost 2,048")
+    assert code == TXOP_SHORT, f"code 65,535, B1 2,047, cost 2,048: reason {code}"
+    await frame_fits(env, 1, VO, 657, "code 65,535, B1 2,175, cost 2,048")
+
+    # Refused updates change no rate: code 3 on radio 0, code 4,000 for radio 3
+    await env.set_rate(0, 20, 3)
+    await env.set_rate(3, 20, 4000)
+    await env.rate_source.wait()
+    await env.cycles(70)
+    await one_frame(env, 0, VI, 4, 488, 63616, True, "code 4 after refused updates, cost 492")
+    await one_frame(env, 0, VI, 4, 489, 63616, False, "code 4 after refused updates, cost 496")
+    await frame_fits(env, 1, VI, 644, "radio 1 after refused updates, B1 511, cost 496")
+    await one_frame(env, 1, VO, 6, 2040, 656, True, "radio 1 after refused updates, cost 2,044")
+    code = await empty(env, 2, BE, 7125, "radio 2 after refused updates, B1 303, cost 304")
+    assert code == TXOP_SHORT, f"radio 2 after refused updates, B1 303: reason {code}"
+    await frame_fits(env, 2, BE, 7126, "radio 2 after refused updates, B1 304, cost 304")
+
+    # An update for a station at or above NUM_STA is stored
+    await env.set_num_sta(16)
+    await env.set_rate(1, 30, RATE_TOP)
+    await env.rate_source.wait()
+    await env.cycles(20)
+    await env.set_num_sta(1024)
+    await env.configure_station(30, station(radios=0b010, max_mpdus=1))
+    await env.cycles(70)
+    desc = env.send(30, 6, 2040)
+    await env.ingress_idle()
+    taken = await batch(env, 1, VO, 656, "station 30 rate stored above NUM_STA")
+    assert taken.sta == 30 and len(taken.frames) == 1, \
+        f"station 30: batch for station {taken.sta} of {len(taken.frames)} MPDUs"
+    await complete(env, 1, taken)
+    await finish(env)
+
+
+# ============================================================================
+# Counters (sections 4.3, 10.5, 8.6)
+# ============================================================================
+
+async def snapshot_after(env, sta, ac, cycle):
+    """Snapshot with its APB access at least COUNT_BOUND cycles after an event."""
+    if env.cycle < cycle + COUNT_BOUND:
+        await env.cycles(cycle + COUNT_BOUND - env.cycle)
+    return await env.snapshot(sta, ac)
+
+
+async def last_ingress(env, descs):
+    await env.ingress_idle()
+    return max(state(env, desc).cycle for desc in descs)
+
+
+@spec_test("counters")
+async def counter_rules(dut):
+    """Counter bound, the high word, a delete that keeps counts, invalid descriptors and clear.
+
+    HEADROOM 16,383 with a queue holding blocks leaves F at or below H, so
+    every data descriptor is dropped while management frames are admitted.
+    """
+    env = await start(dut, watchdog_cycles=250000)
+    await env.configure_ac(VO, quantum=65535)
+    await env.configure_station(40, station(radios=0b001, max_mpdus=1))
+    await env.configure_station(41, station(radios=0b001, max_mpdus=1))
+    await env.set_rates(41, RATE_TOP)
+    problems = []
+
+    # Enqueued within the bound
+    descs = [env.send(40, 0, 300) for _ in range(3)]
+    seen = await snapshot_after(env, 40, BE, await last_ingress(env, descs))
+    if seen[:2] != [3, 0]:
+        problems.append(f"{COUNT_BOUND} cycles after 3 admissions, enqueued and dropped {seen[:2]}")
+
+    # Dropped within the bound, and the lossless class admitted
+    await env.set_headroom(16383)
+    await env.configure_ac(BK, alpha=-3)
+    await env.cycles(COMMIT_BOUND + 4)
+    dropped = [env.send(40, 1, 300) for _ in range(5)]
+    kept = [env.send(40, 2, 60, MGMT) for _ in range(2)]
+    seen = await snapshot_after(env, 40, BK, await last_ingress(env, dropped + kept))
+    if seen[:2] != [2, 5]:
+        problems.append(f"{COUNT_BOUND} cycles after 5 drops and 2 management frames on BK,"
+                        f" enqueued and dropped {seen[:2]}")
+    await wait_for(env, lambda: all_returned(env, dropped), 200, "records of dropped frames")
+    if Counter(status(env, desc) for desc in dropped) != Counter({1: 5}):
+        problems.append("data descriptors with F at or below HEADROOM not all DROPPED")
+    await env.set_headroom(64)
+    await env.configure_ac(BK, alpha=0)
+
+    # Airtime past 2^32 in 70 batches at the largest measured value
+    count = 70
+    frames = [env.send(41, 6, 100) for _ in range(count)]
+    await env.ingress_idle()
+    for index in range(count):
+        taken = await batch(env, 0, VO, TXOP_FULL, f"airtime batch {index}")
+        await complete(env, 0, taken, measured=MEASURED_MAX)
+    await wait_for(env, lambda: all_returned(env, frames), 4000, "airtime records")
+    await env.cycles(100)
+    await env.write(regs.CNT_CMD, 41 | VO << 10 | regs.CNT_SNAPSHOT)
+    high = await env.read(regs.CNT_AIR_HI)
+    low = await env.read(regs.CNT_AIR_LO)
+    total = count * MEASURED_MAX
+    if (high, low) != (total >> 32, total & 0xFFFFFFFF):
+        problems.append(f"airtime of {count} completions at {MEASURED_MAX} reads HI {high:#x}"
+                        f" LO {low:#x}, expected HI {total >> 32:#x} LO {total & 0xFFFFFFFF:#x}")
+    expected = [count, 0, total]
+    seen = await env.snapshot(41, VO)
+    if seen != expected:
+        problems.append(f"station 41 VO counters {seen}, expected {expected}")
+
+    # A delete keeps the counters and invalid descriptors count nowhere
+    await env.delete_station(41)
+    await env.wait_delete(41)
+    await env.cycles(DELETE_BOUND + 4)
+    invalid = [env.send(41, 6, 100) for _ in range(4)]
+    seen = await snapshot_after(env, 41, VO, await last_ingress(env, invalid))
+    if seen != expected:
+        problems.append(f"station 41 VO counters after its delete and 4 invalid descriptors"
+                        f" {seen}, expected {expected}")
+    await wait_for(env, lambda: all_returned(env, invalid), 200, "records of invalid frames")
+    if any(status(env, desc) != INVALID for desc in invalid):
+        problems.append("descriptors of a deleted station not INVALID")
+
+    # Clear
+    await env.clear_counters(41, VO)
+    seen = await env.snapshot(41, VO)
+    if seen != [0, 0, 0]:
+        problems.append(f"station 41 VO counters after CLEAR {seen}")
+    env.report("counters", [("problems", len(problems))])
+    await finish(env)
+    assert not problems, "; ".join(problems)
+
+
+# ============================================================================
+# Retry limits of 1 and 15 (sections 3.2, 6.2, 6.4)
+# ============================================================================
+
+@spec_test("retry")
+async def retry_limit_ends(dut):
+    """A retry limit of 1 returns a frame at its first failure, a limit of 15 at its 15th."""
+    env = await start(dut, watchdog_cycles=150000)
+    await env.configure_ac(VI, retry=1)
+    await env.configure_ac(VO, retry=15)
+    await env.configure_station(50, station(radios=0b010, max_mpdus=8))
+    await env.set_rates(50, 20000)
+    problems = []
+
+    # Limit 1: every frame of the batch fails once
+    once = [env.send(50, 4, 200) for _ in range(3)]
+    await env.ingress_idle()
+    taken = await batch(env, 1, VI, TXOP_FULL, "retry limit 1")
+    await complete(env, 1, taken, lost=taken.sns)
+    await wait_for(env, lambda: all_returned(env, once), 2000, "records at retry limit 1")
+    for desc in once:
+        frame = state(env, desc)
+        if (frame.status, frame.failures) != (RETRY_LIMIT, 1):
+            problems.append(f"limit 1: {STATUS_NAME[frame.status]} after {frame.failures}"
+                            f" failures")
+    await wait_for(env, lambda: any(sta == 50 for _, sta in bar_list(env)), 2000,
+                   "BlockAckReq after the retry limit")
+    bars = [(radio, bar.sta, bar.tid, bar.ssn) for radio, bar, _ in env.watch.bars]
+    if (1, 50, 4, 3) not in bars:
+        problems.append(f"BlockAckReq requests {bars}, expected radio 1, station 50, TID 4,"
+                        f" ssn 3")
+
+    # Limit 15: A fails every time, B is acknowledged at its 15th transmission
+    first, second = env.send(50, 6, 200), env.send(50, 6, 300)
+    await env.ingress_idle()
+    for attempt in range(1, 16):
+        taken = await batch(env, 1, VO, TXOP_FULL, f"retry limit 15, attempt {attempt}")
+        cookies = [frame.desc.cookie for frame in taken.frames]
+        expected = [first.cookie, second.cookie]
+        if cookies != expected:
+            problems.append(f"attempt {attempt}: batch {cookies}, expected {expected}")
+            break
+        lost = taken.sns if attempt < 15 else taken.sns[:1]
+        await complete(env, 1, taken, lost=lost)
+    await wait_for(env, lambda: all_returned(env, [first, second]), 2000,
+                   "records at retry limit 15")
+    for desc, want in ((first, (RETRY_LIMIT, 15)), (second, (OK, 14))):
+        frame = state(env, desc)
+        if (frame.status, frame.failures) != want:
+            problems.append(f"limit 15: {STATUS_NAME[frame.status]} with retry"
+                            f" {frame.failures}, expected {STATUS_NAME[want[0]]} with {want[1]}")
+    await finish(env)
+    assert not problems, "; ".join(problems)
+
+
+def bar_list(env):
+    return [(radio, bar.sta) for radio, bar, _ in env.watch.bars]
+
+
+# ============================================================================
+# Delete against ingress and the scheduler (sections 6.3, 8.6)
+# ============================================================================
+
+@spec_test("delete")
+async def delete_bounds(dut):
+    """Descriptors streamed through a delete, a request after it, and SNs after re-enable."""
+    env = await start(dut, watchdog_cycles=120000)
+    cfg = await env.configure_station(60, station(max_mpdus=8))
+    await env.set_rates(60, 20000)
+    problems = []
+
+    # Retries pending and next_sn at 4
+    sent = [env.send(60, 0, 200) for _ in range(4)]
+    await env.ingress_idle()
+    taken = await batch(env, 0, BE, TXOP_FULL, "batch before the delete")
+    await complete(env, 0, taken, lost=taken.sns[1:3])
+    await wait_for(env, lambda: status(env, sent[0]) is not None, 2000, "record of SN 0")
+
+    # Back-to-back descriptors around the delete's APB access
+    stream = [env.send(60, 0, 150) for _ in range(24)]
+    await env.cycles(8)
+    await env.delete_station(60)
+    await env.cycles(1)
+    access = max(cycle for cycle, write, address, data in env.watch.apb
+                 if write and address == regs.STA_CMD and data >> 16 == 2)
+    await env.ingress_idle()
+
+    # A request 16 cycles after the access finds no station
+    if env.cycle < access + COMMIT_BOUND:
+        await env.cycles(access + COMMIT_BOUND - env.cycle)
+    _, beats, late = await env.radios[0].request(BE, TXOP_FULL)
+    if late is not None or reason(beats) != NO_STATION:
+        problems.append(f"request {COMMIT_BOUND} cycles after the delete answered with reason"
+                        f" {reason(beats)}")
+    await env.wait_delete(60)
+    await wait_for(env, lambda: all_returned(env, sent + stream), 4000, "flushed records")
+    offsets = []
+    for desc in stream:
+        offset = state(env, desc).cycle - access
+        code = status(env, desc)
+        offsets.append((offset, STATUS_NAME[code]))
+        if offset >= DELETE_BOUND and code != INVALID:
+            problems.append(f"descriptor {offset} cycles after the delete returned"
+                            f" {STATUS_NAME[code]}")
+        if offset < 0 and code not in (FLUSHED, OK):
+            problems.append(f"descriptor {-offset} cycles before the delete returned"
+                            f" {STATUS_NAME[code]}")
+    env.report("descriptors around the delete (offset, status)",
+               [(str(offset), name) for offset, name in offsets])
+    if not any(offset < 0 for offset, _ in offsets) or \
+            not any(offset >= DELETE_BOUND for offset, _ in offsets):
+        problems.append(f"the stream did not straddle the delete: {offsets}")
+    for desc in sent[1:3]:
+        if status(env, desc) != FLUSHED:
+            problems.append(f"retry held at the delete returned {STATUS_NAME[status(env, desc)]}")
+
+    # Sequence numbers and window start restart at 0
+    await env.configure_station(60, cfg)
+    await env.cycles(40)
+    again = [env.send(60, 0, 200) for _ in range(3)]
+    await env.ingress_idle()
+    _, beats, taken = await env.radios[0].request_batch(BE, TXOP_FULL)
+    assert taken is not None, f"no batch after re-enable, reason {reason(beats)}"
+    header_ssn = beats[0][0] >> 18 & 0xFFF
+    if taken.sns != [0, 1, 2] or header_ssn != 0:
+        problems.append(f"after the delete the batch has SNs {taken.sns} and header ssn"
+                        f" {header_ssn}, expected [0, 1, 2] and 0")
+    await complete(env, 0, taken)
+    await wait_for(env, lambda: all_returned(env, again), 2000, "records after re-enable")
+    await finish(env)
+    assert not problems, "; ".join(problems)
+
+
+# ============================================================================
+# One station and the last station (sections 4.1, 10.2, 10.4, 10.6)
+# ============================================================================
+
+@spec_test("stations")
+async def station_extremes(dut):
+    """NUM_STA of 1, and station 1,023 in the last TIM word of radio 2."""
+    env = await start(dut, watchdog_cycles=150000)
+    await env.configure_station(0, station(max_mpdus=8))
+    await env.configure_station(1, station(max_mpdus=8))
+    await env.set_rates(0, 20000)
+    await env.set_rates(1, 20000)
+    problems = []
+
+    # NUM_STA 1
+    await env.set_num_sta(1)
+    await env.cycles(COMMIT_BOUND + 4)
+    outside = env.send(1, 0, 100)
+    inside = [env.send(0, 0, 100) for _ in range(3)]
+    await env.ingress_idle()
+    await env.configure_station(1, station(max_mpdus=4))
+    taken = await batch(env, 0, BE, TXOP_FULL, "NUM_STA 1")
+    if taken.sta != 0 or len(taken.frames) != 3:
+        problems.append(f"NUM_STA 1: batch for station {taken.sta} with"
+                        f" {len(taken.frames)} MPDUs, expected station 0 with 3")
+    await complete(env, 0, taken)
+    await wait_for(env, lambda: all_returned(env, inside + [outside]), 2000, "NUM_STA 1 records")
+    if status(env, outside) != INVALID:
+        problems.append(f"station 1 with NUM_STA 1 returned {STATUS_NAME[status(env, outside)]}")
+
+    # The entry of station 1 is kept while NUM_STA excludes it
+    await env.set_num_sta(1024)
+    await env.cycles(COMMIT_BOUND + 4)
+    back = [env.send(1, 3, 100) for _ in range(2)]
+    await env.ingress_idle()
+    taken = await batch(env, 0, BE, TXOP_FULL, "station 1 after NUM_STA 1,024")
+    if taken.sta != 1 or len(taken.frames) != 2:
+        problems.append(f"NUM_STA back at 1,024: batch for station {taken.sta} with"
+                        f" {len(taken.frames)} MPDUs, expected station 1 with 2")
+    await complete(env, 0, taken)
+    await wait_for(env, lambda: all_returned(env, back), 2000, "station 1 records")
+
+    # Station 1,023 asleep with a backlog on radio 2
+    last = await env.configure_station(1023, station(radios=0b100, sleep=True, max_mpdus=8))
+    await env.set_rates(1023, 20000)
+    asleep = [env.send(1023, 5, 100) for _ in range(2)]
+    await env.ingress_idle()
+    await env.cycles(SETTLE_PER * 1024 + SETTLE_BASE + 64)
+    word = await env.read(regs.tim_address(2, 31))
+    if word != 1 << 31:
+        problems.append(f"TIM radio 2 word 31 reads {word:#010x} with station 1,023 asleep"
+                        f" and backlogged, expected 0x80000000")
+    others = [await env.read(regs.tim_address(radio, 31)) for radio in (0, 1)]
+    if any(others):
+        problems.append(f"TIM word 31 of radios 0 and 1 reads {others}")
+    await env.configure_station(1023, replace(last, sleep=False))
+    taken = await batch(env, 2, VI, TXOP_FULL, "station 1,023 awake")
+    if taken.sta != 1023 or len(taken.frames) != 2:
+        problems.append(f"batch for station {taken.sta} with {len(taken.frames)} MPDUs,"
+                        f" expected station 1,023 with 2")
+    await complete(env, 2, taken)
+    await wait_for(env, lambda: all_returned(env, asleep), 2000, "station 1,023 records")
+    await env.cycles(SETTLE_PER * 1024 + SETTLE_BASE + 64)
+    word = await env.read(regs.tim_address(2, 31))
+    if word:
+        problems.append(f"TIM radio 2 word 31 reads {word:#010x} once station 1,023 is drained")
+    await finish(env)
+    assert not problems, "; ".join(problems)
+
+
+# ============================================================================
+# Time base and interrupt status (sections 10.2, 10.7)
+# ============================================================================
+
+@spec_test("timebase")
+async def time_base_and_irq(dut):
+    """NOW_US at TICK_DIV 1,023 and 1 keeps its count, IRQ_STATUS clears bit by bit."""
+    env = await start(dut, watchdog_cycles=100000, enable=False)
+    problems = []
+
+    # TICK_DIV 1,023
+    await env.set_tick_div(1023)
+    before = await env.read(regs.NOW_US)
+    start_cycle = env.cycle
+    await env.wait_cycles(20 * 1023)
+    after = await env.read(regs.NOW_US)
+    span = env.cycle - start_cycle
+    if not span // 1023 - 1 <= after - before <= span // 1023 + 1:
+        problems.append(f"TICK_DIV 1,023: NOW_US rose by {after - before} in {span} cycles")
+
+    # TICK_DIV 1 keeps the count
+    read_cycle = env.cycle
+    await env.set_tick_div(1)
+    changed, kept, _ = env.model.us_base
+    if not after <= kept <= after + 1 + changed - read_cycle:
+        problems.append(f"NOW_US {kept} just after TICK_DIV 1, {after} before the change")
+    start_cycle = env.cycle
+    await env.wait_cycles(1000)
+    later = await env.read(regs.NOW_US)
+    span = env.cycle - start_cycle
+    if not span - 4 <= later - kept <= span + 4 + start_cycle - changed:
+        problems.append(f"TICK_DIV 1: NOW_US rose by {later - kept} in {span} cycles")
+    await env.set_tick_div(480)
+
+    # IRQ_STATUS bits clear one at a time
+    env.send(70, 0, 0)
+    await env.ingress_idle()
+    await env.cycles(20)
+    pending = await env.read(regs.IRQ_STATUS)
+    if pending != 0b101:
+        problems.append(f"IRQ_STATUS {pending:#x} after an invalid descriptor, expected 0x5")
+    await env.write(regs.IRQ_STATUS, 0)
+    await env.write(regs.IRQ_ENABLE, 0b001)
+    await env.cycles(IRQ_SETTLE)
+    held = await env.read(regs.IRQ_STATUS)
+    irq_one = int(dut.irq.value)
+    await env.write(regs.IRQ_STATUS, 0b100)
+    cleared = await env.read(regs.IRQ_STATUS)
+    await env.write(regs.IRQ_ENABLE, 0b100)
+    await env.cycles(IRQ_SETTLE)
+    irq_two = int(dut.irq.value)
+    await env.write(regs.IRQ_STATUS, 0b001)
+    await env.write(regs.IRQ_ENABLE, 0b001)
+    await env.cycles(IRQ_SETTLE)
+    irq_three = int(dut.irq.value)
+    final = await env.read(regs.IRQ_STATUS)
+    seen = (held, irq_one, cleared, irq_two, irq_three, final)
+    if seen != (0b101, 1, 0b001, 0, 0, 0):
+        problems.append(f"IRQ_STATUS and o_irq through the clears {seen}, expected"
+                        f" (0x5, 1, 0x1, 0, 0, 0)")
+    await env.write(regs.IRQ_ENABLE, 0)
+    env.model.irq_must = env.model.irq_may = 0
+    await env.enable(True)
+    await finish(env)
+    assert not problems, "; ".join(problems)
