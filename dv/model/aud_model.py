@@ -232,6 +232,7 @@ class Queue:
         self.expired_cycle = None
         self.busy_until = -FOREVER
         self.last_batch = None
+        self.bar_deferred = False
         self.takes = []          # (request, header, last beat cycle, radio) of every batch
 
     def window_start(self, without=()):
@@ -1288,9 +1289,18 @@ class Model:
             queue.retries.remove(frame)
             frame.state = RELEASING
             self._recount(frame)
+        # A radio holds two requests. With two of its own unseen, this one may
+        # wait for the queue's next completion or release and its window start.
+        waiting = sum(1 for pending in (self.bars_expected, self.bars_optional)
+                      for other in pending if other[0] == batch.radio)
+        if queue.bar_deferred:
+            self.bars_optional.append((batch.radio, batch.sta, batch.tid, queue.window_start()))
         if limited:
             entry = (batch.radio, batch.sta, batch.tid, queue.window_start())
-            if certain and not unsure:
+            if waiting >= 2:
+                queue.bar_deferred = True
+                self.bars_optional.append(entry)
+            elif certain and not unsure:
                 self.bars_expected.append(entry)
             else:
                 self.bars_optional.append(entry)
@@ -1378,17 +1388,22 @@ class Model:
         request = BarRequest.decode(word)
         entry = (radio, request.sta, request.tid, request.ssn)
         self.bars_seen.append(entry + (cycle,))
+        queue = self.queues.get((request.sta, request.tid))
+        deferred = queue is not None and queue.bar_deferred
+        if deferred:
+            queue.bar_deferred = False
         for pending in (self.bars_expected, self.bars_optional):
             if entry in pending:
                 pending.remove(entry)
                 return
 
         # Otherwise it follows a lifetime release, at most one per released frame
-        queue = self.queues.get((request.sta, request.tid))
         where = (f"BlockAckReq on radio {radio}: station {request.sta} TID {request.tid}"
                  f" ssn {request.ssn}")
         if queue is None:
             self.fail(f"unexpected {where}, the queue never held a frame")
+            return
+        if deferred and radio == queue.last_radio:
             return
         candidates = queue.expired_count + sum(
             1 for frame in self.frames_of(queue.key)
