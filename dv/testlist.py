@@ -238,7 +238,8 @@ TESTS += [
     top_test(f"top_spec_{group}", "test_top_spec", seed=100 + index, timeout=900,
              plusargs=(f"+spec={group}",))
     for index, group in enumerate(("streams", "limits", "budget", "counters", "retry", "delete",
-                                   "stations", "timebase"))
+                                   "stations", "timebase", "validation", "registers", "twt", "bar",
+                                   "counter_race"))
 ]
 
 # Soak seeds, listed only for make soak

@@ -9,8 +9,8 @@ from dataclasses import replace
 import cocotb
 from cocotb.triggers import RisingEdge
 
-from model.aud_model import APB_SLACK, RETURNED, StationConfig
-from model.records import (BE, BK, DATA, DISABLED, FLUSHED, INVALID, MGMT, NO_STATION, OK,
+from model.aud_model import RETURNED, StationConfig
+from model.records import (BE, BK, FLUSHED, INVALID, MGMT, NO_STATION, OK,
                            RETRY_LIMIT, STATUS_NAME, TXOP_SHORT, VI, VO, BarRequest,
                            Completion, mpdu_cost)
 from tb import regs
@@ -167,9 +167,6 @@ class PortWatch:
                 in_batch[radio] = "done"
         else:
             self.bars.append((int(name[-1]), BarRequest.decode(data), cycle))
-
-    def apb_accesses(self):
-        return self.apb
 
     def check(self):
         assert not self.problems, "; ".join(self.problems)
@@ -340,6 +337,24 @@ async def batch_limits(dut):
         rows.append((name, f"batches of {sizes}, expected {expected}"))
         if sizes != expected:
             problems.append(f"{name}: batches of {sizes}, expected {expected}")
+
+    # A byte limit below the head frame's cost gives TXOP_SHORT
+    await env.configure_station(17, station(max_bytes=mpdu_cost(100) - 1))
+    await env.set_rate(0, 17, RATE_TOP)
+    await env.rate_source.wait()
+    await env.cycles(70)
+    env.send(17, 0, 100)
+    await env.ingress_idle()
+    code = await empty(env, 0, BE, TXOP_FULL, "byte limit below the head frame")
+    rows.append(("byte limit 1 byte below the head frame", f"reason {code}"))
+    if code != TXOP_SHORT:
+        problems.append(f"byte limit below the head frame: reason {code}, expected TXOP_SHORT")
+    await env.configure_station(17, station(max_bytes=mpdu_cost(100)))
+    await env.cycles(COMMIT_BOUND + 4)
+    taken = await batch(env, 0, BE, TXOP_FULL, "byte limit equal to the head frame")
+    if len(taken.frames) != 1:
+        problems.append(f"byte limit equal to the head frame: {len(taken.frames)} MPDUs")
+    await complete(env, 0, taken)
 
     # A retry at the window start keeps every newer frame out of a window of 64
     await env.configure_station(16, station(win=(0,) * 8))
@@ -831,3 +846,363 @@ async def time_base_and_irq(dut):
     await env.enable(True)
     await finish(env)
     assert not problems, "; ".join(problems)
+
+
+# ============================================================================
+# Validation at the field limits (section 4.1)
+# ============================================================================
+
+@spec_test("validation")
+async def validation_limits(dut):
+    """Lengths 1 and 11,454 against 0 and 11,455, every class, and stations around NUM_STA."""
+    env = await start(dut, watchdog_cycles=80000)
+    await env.configure_station(80, station(max_mpdus=16))
+    await env.configure_station(81, station(max_mpdus=16))
+    await env.set_rates(80, RATE_TOP)
+    await env.set_num_sta(81)
+    await env.cycles(COMMIT_BOUND + 4)
+    cases = [
+        ("length 1",                  env.send(80, 0, 1),          OK),
+        ("length 11,454",             env.send(80, 0, 11454),      OK),
+        ("length 0",                  env.send(80, 0, 0),          INVALID),
+        ("length 11,455",             env.send(80, 0, 11455),      INVALID),
+        ("class 3",                   env.send(80, 0, 100, 3),     INVALID),
+        ("management",                env.send(80, 0, 100, MGMT),  OK),
+        ("EAPOL",                     env.send(80, 0, 100, 2),     OK),
+        ("station NUM_STA, enabled",  env.send(81, 0, 100),        INVALID),
+        ("station 1,023, not enabled", env.send(1023, 0, 100),     INVALID),
+    ]
+    await env.ingress_idle()
+    served = [desc for _, desc, want in cases if want == OK]
+    while any(state(env, desc).state in ("queued", "retry") for desc in served):
+        taken = await batch(env, 0, BE, TXOP_FULL, "valid descriptors")
+        await complete(env, 0, taken)
+    await wait_for(env, lambda: all_returned(env, [desc for _, desc, _ in cases]), 2000,
+                   "records of the validation cases")
+    rows, problems = [], []
+    for name, desc, want in cases:
+        seen = STATUS_NAME[status(env, desc)]
+        rows.append((name, seen))
+        if seen != STATUS_NAME[want]:
+            problems.append(f"{name}: {seen}, expected {STATUS_NAME[want]}")
+    env.report("validation limits", rows)
+    await env.set_num_sta(1024)
+    await finish(env)
+    assert not problems, "; ".join(problems)
+
+
+# ============================================================================
+# Register fields at their limits (sections 10.2 to 10.4)
+# ============================================================================
+
+AC_FIELDS = (regs.AC_TXOP, regs.AC_QUANTUM, regs.AC_LIFETIME, regs.AC_RETRY, regs.AC_ALPHA)
+
+
+async def load_ac(env, ac):
+    await env.write(regs.AC_CMD, ac | regs.AC_LOAD)
+    return [await env.read(address) for address in AC_FIELDS]
+
+
+@spec_test("registers")
+async def register_limits(dut):
+    """Full-width values and values of 1 through plain, AC and station registers."""
+    env = await start(dut, watchdog_cycles=60000, enable=False)
+    problems = []
+
+    # Plain registers
+    for address, value, restore in ((regs.NUM_STA, 1, 1024), (regs.NUM_STA, 1024, 1024),
+                                    (regs.TICK_DIV, 1023, 480), (regs.TICK_DIV, 1, 480),
+                                    (regs.HEADROOM, 16383, 64), (regs.HEADROOM, 0, 64),
+                                    (regs.OVERHEAD[2], 65535, 640), (regs.OVERHEAD[0], 0, 640)):
+        await env.write(address, value)
+        seen = await env.read(address)
+        if seen != value:
+            problems.append(f"register {address:#05x} reads {seen} after a write of {value}")
+        await env.write(address, restore)
+
+    # AC parameters at both ends, committed and loaded back
+    for ac, values, fields in (
+            (VO, dict(txop=TXOP_FIELD, quantum=65535, lifetime=32767, retry=15, alpha=-8),
+             [TXOP_FIELD, 65535, 32767, 15, 8]),
+            (BK, dict(txop=1, quantum=1, lifetime=1, retry=1, alpha=7), [1, 1, 1, 1, 7])):
+        await env.configure_ac(ac, **values)
+        for address in AC_FIELDS:
+            await env.write(address, 0)
+        seen = await load_ac(env, ac)
+        if seen != fields:
+            problems.append(f"AC {ac} loads {seen} after a commit of {fields}")
+    await env.configure_ac(VO, txop=64000, quantum=4000, lifetime=0, retry=7, alpha=0)
+    await env.configure_ac(BK, txop=64000, quantum=4000, lifetime=0, retry=7, alpha=0)
+    seen = await load_ac(env, BE)
+    if seen != [64000, 4000, 0, 7, 0]:
+        problems.append(f"AC 1 loads {seen}, the reset values are [64000, 4000, 0, 7, 0]")
+
+    # Station staging registers at full width
+    for address, value in ((regs.STA_CFG, 0xF1F), (regs.STA_BYTES, (1 << 24) - 1),
+                           (regs.STA_MPDUS, 1024), (regs.STA_WIN, 0xAAAA),
+                           (regs.STA_TWT_START, 0xFFFFFFFF), (regs.STA_TWT_DUR, 0xFFFFFFFF),
+                           (regs.STA_TWT_INT, 0xFFFFFFFF)):
+        await env.write(address, value)
+        env.staged[address] = value
+        seen = await env.read(address)
+        if seen != value:
+            problems.append(f"staging register {address:#05x} reads {seen:#x} after {value:#x}")
+
+    # Station commits at the edges of the refusal rules
+    edge = station(radios=0b111, weight=15, max_mpdus=1024, win=(2, 1, 0, 2, 1, 0, 2, 1),
+                   twt_start=1000, twt_duration=500, twt_interval=500)
+    await env.configure_station(1023, edge)
+    await env.configure_station(1022, replace(edge, twt_interval=499))
+    await env.set_num_sta(100)
+    await env.configure_station(99, replace(edge, twt_duration=0, twt_interval=0))
+    await env.configure_station(100, replace(edge, twt_duration=0, twt_interval=0))
+    await env.set_num_sta(1024)
+    await env.configure_station(1023, replace(edge, enable=False))
+    await env.configure_station(99, replace(edge, enable=False))
+    await env.enable(True)
+    await finish(env)
+    assert not problems, "; ".join(problems)
+
+
+# ============================================================================
+# TWT service periods (sections 7.6, 8.3)
+# ============================================================================
+
+TWT_TICK     = 8
+TWT_NUM_STA  = 16
+TWT_INTERVAL = 1000
+TWT_DURATION = 400
+TWT_LEAD     = 64
+TWT_STARTUP  = 8 * TWT_NUM_STA + 64
+TWT_SETTLE   = 4 * TWT_NUM_STA + 64
+TWT_SWEEP    = 4 * TWT_NUM_STA
+
+
+async def poll(env, radio, ac, until, gap, log):
+    """Request every gap cycles until a cycle, completing each batch at once."""
+    while env.cycle < until:
+        request_cycle, _, taken = await env.radios[radio].request(ac, TXOP_FULL)
+        log.append((request_cycle, taken.sta if taken else None))
+        if taken:
+            await complete(env, radio, taken)
+        await env.cycles(gap)
+
+
+@spec_test("twt")
+async def twt_periods(dut):
+    """A start in the future, the lead before the end, the next period, a period under LEAD_US.
+
+    NUM_STA 16 and TICK_DIV 8 give a start bound of 192 cycles and a lead of
+    512 cycles. Station 5 has its first period 200 us ahead, station 6 a
+    period of 60 us, station 7 a start 20 intervals in the past across the
+    wrap of the 32-bit time.
+    """
+    env = await start(dut, watchdog_cycles=200000)
+    await env.set_num_sta(TWT_NUM_STA)
+    await env.set_tick_div(TWT_TICK)
+    _, now, _ = env.model.us_base
+    first = now + 200
+    period = dict(twt_duration=TWT_DURATION, twt_interval=TWT_INTERVAL)
+    cfg5 = await env.configure_station(5, station(max_mpdus=1, twt_start=first, **period))
+    cfg6 = await env.configure_station(6, station(radios=0b010, max_mpdus=1, twt_start=first,
+                                                  twt_duration=60, twt_interval=100))
+    await env.set_rates(5, RATE_TOP)
+    await env.set_rates(6, RATE_TOP)
+    for _ in range(100):
+        env.send(5, 0, 100)
+    for _ in range(4):
+        env.send(6, 0, 100)
+    await env.ingress_idle()
+
+    # Two periods of station 5, and station 6 throughout
+    base_cycle, base_us, _ = env.model.us_base
+    start_cycle = base_cycle + (first - base_us) * TWT_TICK
+    until = start_cycle + (TWT_INTERVAL + TWT_DURATION) * TWT_TICK
+    log5, log6 = [], []
+    other = cocotb.start_soon(poll(env, 1, BE, until, 97, log6))
+    await poll(env, 0, BE, until, 24, log5)
+    await other
+
+    problems = []
+    starts = [start_cycle, start_cycle + TWT_INTERVAL * TWT_TICK]
+    lead_ends = [cycle + (TWT_DURATION - TWT_LEAD) * TWT_TICK for cycle in starts]
+    slack = 2 * TWT_TICK + 4
+    for request_cycle, sta in log5:
+        if sta is None:
+            continue
+        outside = request_cycle < starts[0] - slack or \
+            lead_ends[0] + TWT_SWEEP + TWT_SETTLE + slack < request_cycle < starts[1] - slack
+        if outside:
+            problems.append(f"station 5 batch at cycle {request_cycle}, periods from"
+                            f" {starts} with lead ends {lead_ends}")
+            break
+    delays = []
+    for index, begin in enumerate(starts):
+        served = [cycle for cycle, sta in log5 if sta == 5 and cycle >= begin - slack]
+        delays.append(served[0] - begin if served else None)
+        if not served or served[0] > begin + TWT_STARTUP + 24 + slack:
+            problems.append(f"period {index} of station 5 from cycle {begin}: first batch at"
+                            f" {served[0] if served else None}, bound {TWT_STARTUP} cycles")
+    if any(sta is not None for _, sta in log6):
+        problems.append("station 6 with a period of 60 us was served")
+    rows = [("station 5 batches", sum(1 for _, sta in log5 if sta == 5)),
+            ("station 5 requests", len(log5)), ("station 6 requests", len(log6)),
+            ("period starts", starts), ("lead ends", lead_ends),
+            ("first batch after each start", delays)]
+
+    # A start 20 intervals back, across the wrap of NOW_US
+    now = await env.read(regs.NOW_US)
+    back = (now - 20 * TWT_INTERVAL - 30) % (1 << 32)
+    for _ in range(20):
+        env.send(7, 0, 100)
+    await env.configure_station(7, station(radios=0b100, max_mpdus=1, twt_start=back,
+                                           **period))
+    commit = env.cycle
+    await env.set_rates(7, RATE_TOP)
+    log7 = []
+    await poll(env, 2, BE, commit + 4000, 24, log7)
+    served = [cycle for cycle, sta in log7 if sta == 7]
+    bound = TWT_SETTLE + TWT_STARTUP + 70 + slack
+    rows.append(("station 7 first batch after its commit",
+                 served[0] - commit if served else None))
+    if not served or served[0] - commit > bound:
+        problems.append(f"station 7, 30 us into a period 20 intervals after its start: first"
+                        f" batch {served[0] - commit if served else None} cycles after the"
+                        f" commit, bound {bound}")
+    env.report("TWT periods", rows)
+
+    for sta, cfg in ((5, cfg5), (6, cfg6)):
+        await env.configure_station(sta, replace(cfg, twt_duration=0, twt_interval=0))
+    await env.configure_station(7, station(radios=0b100, max_mpdus=1))
+    await env.set_tick_div(480)
+    await finish(env)
+    assert not problems, "; ".join(problems)
+
+
+# ============================================================================
+# Two BlockAckReq requests per radio (section 6.4)
+# ============================================================================
+
+@spec_test("bar")
+async def bar_slots(dut):
+    """Three queues reach the retry limit while radio 0 holds i_bar_ready low.
+
+    Two requests wait in the radio's slots, and the third queue's request
+    follows its next completion with the window start then in force.
+    """
+    env = await start(dut, watchdog_cycles=80000)
+    await env.configure_ac(VI, retry=1)
+    stations = (90, 91, 92)
+    for sta in stations:
+        await env.configure_station(sta, station(max_mpdus=4))
+        await env.set_rate(0, sta, 20000)
+    await env.rate_source.wait()
+    await env.cycles(70)
+    radio = env.radios[0]
+    radio.bar.pause = True
+    problems = []
+
+    for sta in stations:
+        desc = env.send(sta, 4, 200)
+        await env.ingress_idle()
+        taken = await batch(env, 0, VI, TXOP_FULL, f"station {sta}")
+        await complete(env, 0, taken, lost=taken.sns)
+        await wait_for(env, lambda: status(env, desc) is not None, 2000,
+                       f"record of station {sta}")
+    await env.cycles(200)
+    radio.bar.pause = False
+    await env.cycles(200)
+    held = [(bar.sta, bar.tid, bar.ssn) for index, bar, _ in env.watch.bars if index == 0]
+    if held != [(90, 4, 1), (91, 4, 1)]:
+        problems.append(f"requests after i_bar_ready rose {held}, expected (90, 4, 1) and"
+                        f" (91, 4, 1)")
+
+    # The next completion of the third queue issues its request
+    desc = env.send(92, 4, 200)
+    await env.ingress_idle()
+    taken = await batch(env, 0, VI, TXOP_FULL, "station 92 again")
+    await complete(env, 0, taken)
+    await wait_for(env, lambda: status(env, desc) is not None, 2000, "record of station 92")
+    await env.cycles(200)
+    later = [(bar.sta, bar.tid, bar.ssn) for index, bar, _ in env.watch.bars if index == 0]
+    env.report("BlockAckReq requests of radio 0", [("held", held), ("after", later)])
+    if later[len(held):] != [(92, 4, 2)]:
+        problems.append(f"requests after the next completion of station 92"
+                        f" {later[len(held):]}, expected (92, 4, 2)")
+    await finish(env)
+    assert not problems, "; ".join(problems)
+
+
+# ============================================================================
+# Counter commands against increments (sections 10.5, 11)
+# ============================================================================
+
+RACE_OFFSETS = 40
+
+
+async def command_after_send(env, sta, word, wait):
+    """One admitted descriptor, then a counter command wait cycles later.
+
+    Returns the offset of the command's APB access from the ingress handshake.
+    """
+    desc = env.send(sta, 0, 100)
+    if wait:
+        await env.cycles(wait)
+    await env.write(regs.CNT_CMD, word)
+    await env.cycles(1)
+    access = max(cycle for cycle, write, address, _ in env.watch.apb
+                 if write and address == regs.CNT_CMD)
+    await env.ingress_idle()
+    return access - state(env, desc).cycle
+
+
+@spec_test("counter_race")
+async def counter_races(dut):
+    """SNAPSHOT and CLEAR at every offset from 0 to 40 cycles after an admission.
+
+    Station 45 is asleep, so its queue only grows and every increment is an
+    admission. A snapshot taken with an increment may miss it, and the next
+    snapshot must show it. A clear taken with an increment leaves 0 or 1.
+    """
+    env = await start(dut, watchdog_cycles=200000)
+    cfg = await env.configure_station(45, station(sleep=True))
+    snapshot_word = 45 | BE << 10 | regs.CNT_SNAPSHOT
+    clear_word = 45 | BE << 10 | regs.CNT_CLEAR
+    problems, offsets = [], set()
+
+    # Snapshot racing an admission
+    count = 0
+    for wait in range(RACE_OFFSETS):
+        offset = await command_after_send(env, 45, snapshot_word, wait)
+        offsets.add(offset)
+        count += 1
+        during = await env.read(regs.CNT_ENQ_LO)
+        await env.cycles(2 * COUNT_BOUND)
+        after = (await env.snapshot(45, BE))[0]
+        if during not in (count - 1, count) or after != count:
+            problems.append(f"snapshot {offset} cycles after admission {count}: {during}, then"
+                            f" {after}")
+    snapshot_offsets = sorted(offsets)
+
+    # Clear racing an admission
+    offsets = set()
+    for wait in range(RACE_OFFSETS):
+        offset = await command_after_send(env, 45, clear_word, wait)
+        offsets.add(offset)
+        await env.cycles(2 * COUNT_BOUND)
+        after = (await env.snapshot(45, BE))[0]
+        if after not in (0, 1) or (offset >= COUNT_BOUND and after != 0):
+            problems.append(f"clear {offset} cycles after an admission leaves {after}")
+    env.report("counter commands against an admission",
+               [("snapshot offsets", f"{snapshot_offsets[0]} to {snapshot_offsets[-1]}"),
+                ("clear offsets", f"{min(offsets)} to {max(offsets)}"),
+                ("problems", len(problems))])
+
+    # Serve the queue, then clear so that the model's count starts again from zero
+    await env.configure_station(45, replace(cfg, sleep=False))
+    await env.start_radios(acs=(BE,), txop=(TXOP_FULL, TXOP_FULL), loss=0.0, ssn_shift=0.0)
+    await env.drain(limit=100000)
+    await env.clear_counters(45, BE)
+    await env.check_quiescent()
+    env.watch.check()
+    assert not problems, "; ".join(problems[:8])
