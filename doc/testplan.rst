@@ -371,3 +371,71 @@ window start, or with no retry its next new frame, whose number is
 is therefore 0 and always inside the window, so ``WINDOW`` is never the reason
 of an empty batch. The lane keeps the check, and the reason code stays
 defined.
+
+8. Rules at their limits
+========================
+
+The rules below are checked by ``dv/top/test_top_spec.py`` against the figures
+of the interface specification, one test list entry per group. Every test of
+the file also checks the stream rules at every port in every cycle: ``valid``
+and data held until the transfer, ``o_egr_tlast`` high on every record,
+reserved fields zero in records and batch headers, ``sn`` zero when
+``sn_valid`` is clear, and ``o_req_ready`` low from a request to the last beat
+of its batch.
+
+=============================  ==============  ==================================================
+Entry                          Sections        Rules and expected values
+=============================  ==============  ==================================================
+``top_spec_streams``           2.1, 3, 5.2     Stream rules under random stalls on every
+                                               stream, with drops, invalid descriptors, loss
+                                               and BlockAckReq requests
+``top_spec_limits``            5.2, 6.3        Batches of exactly 1, 64, 256 and 1,024 MPDUs
+                                               at the MPDU limit and each window size, the
+                                               byte limit at equality and 1 byte below it,
+                                               ``TXOP_SHORT`` for a head frame over the byte
+                                               limit, a retry at the window start holding back
+                                               every newer frame of a window of 64
+``top_spec_budget``            3.7, 5.2, 8.5   ``B1`` at equality and 1 byte below at codes 4,
+                                               24 (reset value) and 65,535, ``TXOP_LIMIT``
+                                               below the request, updates with code 3 and
+                                               radio 3 changing no rate, an update for a
+                                               station above ``NUM_STA`` stored
+``top_spec_counters``          4.3, 8.6,       Enqueued and dropped counts 32 cycles after the
+                               10.5            handshake, airtime past 2^32 in ``CNT_AIR_HI``,
+                                               counts kept by a delete, invalid descriptors
+                                               counted nowhere, ``CLEAR``
+``top_spec_counter_race``      10.5, 11        ``SNAPSHOT`` and ``CLEAR`` at 0 to 40 cycles
+                                               after an admission, increment kept
+``top_spec_retry``             3.2, 6.2, 6.4   Retry limit 1 (``RETRY_LIMIT`` with retry 1 and
+                                               a BlockAckReq request) and 15 (``RETRY_LIMIT``
+                                               with 15, ``OK`` with 14)
+``top_spec_bar``               6.4             Two requests held per radio while
+                                               ``i_bar_ready`` is low, the third issued after its
+                                               queue's next completion with the window start
+                                               then in force
+``top_spec_delete``            6.3, 8.6        Descriptors 4 cycles or more after the delete
+                                               ``INVALID``, earlier ones ``FLUSHED``,
+                                               ``NO_STATION`` 16 cycles after it, SNs and window
+                                               start from 0 after re-enable
+``top_spec_stations``          4.1, 10.6       ``NUM_STA`` of 1, the entry of a station above
+                                               ``NUM_STA`` kept, station 1,023 in TIM word 31 of
+                                               radio 2
+``top_spec_validation``        4.1             Lengths 1 and 11,454 against 0 and 11,455, every
+                                               class, a station at ``NUM_STA``, a disabled
+                                               station
+``top_spec_registers``         10.2 to 10.4    Plain, AC and staging registers at full width
+                                               and at 1, station commits at the edges of the
+                                               refusal rules
+``top_spec_timebase``          10.2, 10.7      ``NOW_US`` at ``TICK_DIV`` 1,023 and 1 with the
+                                               count kept, ``IRQ_STATUS`` cleared bit by bit and
+                                               ``o_irq``
+``top_spec_twt``               7.6, 8.3        No batch before a start in the future, first
+                                               batch within 8 x ``NUM_STA`` + 64 cycles of each
+                                               start, none from the lead end to the next start,
+                                               none for a period under ``LEAD_US``, a start 20
+                                               intervals back across the 32-bit wrap
+=============================  ==============  ==================================================
+
+The specification gives no bound from an ``IRQ_ENABLE`` or ``IRQ_STATUS``
+write to ``o_irq``. The block takes 3 cycles, and the test samples ``o_irq`` 8
+cycles after the access.
