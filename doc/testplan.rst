@@ -429,6 +429,16 @@ Entry                          Sections        Rules and expected values
 ``top_spec_timebase``          10.2, 10.7      ``NOW_US`` at ``TICK_DIV`` 1,023 and 1 with the
                                                count kept, ``IRQ_STATUS`` cleared bit by bit and
                                                ``o_irq``
+``top_spec_blocks``            4.3             At most ceil(n / 4) + 3 blocks for a queue of n
+                                               after losses of every second, third or fourth
+                                               frame, and none once the queue is empty
+``top_spec_sweep``             5.3, 8.2, 10.6  Frames of a sleeping station ``EXPIRED``
+                                               within one missed pass and one pass per 64
+                                               frames (16 x ``NUM_STA`` + 64 + 2 per frame
+                                               each), its TIM bit cleared within the settle
+                                               bound of the last record
+``top_spec_sweep_traffic``     5.3, 8.2, 10.6  The same while another station is served on
+                                               the same radio
 ``top_spec_twt``               7.6, 8.3        No batch before a start in the future, first
                                                batch within 8 x ``NUM_STA`` + 64 cycles of each
                                                start, none from the lead end to the next start,

@@ -239,7 +239,8 @@ TESTS += [
              plusargs=(f"+spec={group}",))
     for index, group in enumerate(("streams", "limits", "budget", "counters", "retry", "delete",
                                    "stations", "timebase", "validation", "registers", "twt", "bar",
-                                   "counter_race"))
+                                   "counter_race", "blocks", "sweep",
+                                   "sweep_traffic"))
 ]
 
 # Soak seeds, listed only for make soak

@@ -1206,3 +1206,163 @@ async def counter_races(dut):
     await env.check_quiescent()
     env.watch.check()
     assert not problems, "; ".join(problems[:8])
+
+
+# ============================================================================
+# Blocks held by a queue with scattered retries (section 4.3)
+# ============================================================================
+
+def block_bound(count):
+    return -(-count // 4) + 3 if count else 0
+
+
+async def blocks_in_use(env, released):
+    await wait_for(env, lambda: all_returned(env, released), 4000, "completion records")
+    await env.cycles(100)
+    return 16384 - await env.free_blocks()
+
+
+@spec_test("blocks")
+async def block_bounds(dut):
+    """A queue of n descriptors holds at most ceil(n / 4) + 3 blocks after scattered losses.
+
+    Each case is one station with batches of 64 from a longer queue, whose
+    completions lose every second, third or fourth frame. A second batch
+    takes the retries and new frames and loses every second frame again.
+    """
+    env = await start(dut, watchdog_cycles=150000)
+    cases = [
+        # station, frames, lost offsets of the first batch, of the second
+        (100, 100, lambda k: k % 2 == 1, lambda k: k % 2 == 0),
+        (101, 100, lambda k: k % 4 == 3, lambda k: k % 2 == 1),
+        (102, 200, lambda k: k % 3 == 0, lambda k: k % 2 == 0),
+        (103, 64, lambda k: k in (0, 63), lambda k: False),
+    ]
+    rows, problems = [], []
+    for sta, count, first_loss, second_loss in cases:
+        await env.configure_station(sta, station(max_mpdus=64))
+        await env.set_rate(0, sta, RATE_TOP)
+        await env.rate_source.wait()
+        await env.cycles(70)
+        descs = [env.send(sta, 0, 100) for _ in range(count)]
+        await env.ingress_idle()
+        await env.cycles(100)
+        used = [16384 - await env.free_blocks()]
+        for loss in (first_loss, second_loss):
+            taken = await batch(env, 0, BE, TXOP_FULL, f"station {sta}")
+            lost = [frame.sn for index, frame in enumerate(taken.frames) if loss(index)]
+            await complete(env, 0, taken, lost=lost)
+            acked = [frame.desc for frame in taken.frames if frame.sn not in lost]
+            used.append(await blocks_in_use(env, acked))
+        held = [sum(1 for desc in descs if status(env, desc) is None)]
+        bounds = [block_bound(count), None, block_bound(held[0])]
+        bounds[1] = block_bound(count - (64 - sum(1 for k in range(64) if first_loss(k))))
+        rows.append((f"station {sta}, {count} frames", f"blocks {used}, bounds {bounds}"))
+        for seen, bound in zip(used, bounds):
+            if seen > bound:
+                problems.append(f"station {sta}: {seen} blocks in use, at most {bound} allowed"
+                                f" (blocks {used}, bounds {bounds})")
+                break
+        while not all_returned(env, descs):
+            if not any(state(env, desc).state in ("queued", "retry") for desc in descs):
+                await env.cycles(16)
+                continue
+            taken = await batch(env, 0, BE, TXOP_FULL, f"station {sta} drain")
+            await complete(env, 0, taken)
+        empty_queue = await blocks_in_use(env, descs)
+        if empty_queue:
+            problems.append(f"station {sta}: {empty_queue} blocks in use with its queue empty")
+    env.report("blocks held by one queue", rows)
+    await finish(env)
+    assert not problems, "; ".join(problems)
+
+
+# ============================================================================
+# Aging sweep of a sleeping station (sections 5.3, 8.2, 10.6)
+# ============================================================================
+
+SWEEP_NUM_STA = 16
+SWEEP_FRAMES  = 100
+SWEEP_VISIT   = 64
+
+
+def sweep_pass(opened, released):
+    return 16 * SWEEP_NUM_STA + 64 * opened + 2 * released
+
+
+async def sweep_case(dut, traffic):
+    """A sleeping station's frames expire within the pass times, and its TIM bit then clears.
+
+    TICK_DIV 1 and a BE lifetime of 1 time unit expire the frames 2,048 to
+    3,072 cycles after admission. The bound allows one pass missed and one
+    pass per 64 frames released, plus a cycle per record. With traffic,
+    station 10 is served for VI on radio 0 throughout.
+    """
+    env = await start(dut, watchdog_cycles=150000)
+    await env.set_num_sta(SWEEP_NUM_STA)
+    await env.set_tick_div(1)
+    await env.configure_ac(BE, lifetime=1)
+    cfg = await env.configure_station(9, station(sleep=True))
+    await env.set_rates(9, RATE_TOP)
+    if traffic:
+        await env.configure_station(10, station(max_mpdus=8))
+        await env.set_rates(10, 20000)
+        for _ in range(1000):
+            env.send(10, 4, 200)
+        await env.ingress_idle()
+        await env.start_radios(acs=(VI,), txop=(TXOP_FULL, TXOP_FULL), loss=0.1, delay=(20, 200))
+
+    # Admit just after a time unit starts
+    while (await env.read(regs.NOW_US)) % 1024 > 600:
+        await env.cycles(64)
+    now = await env.read(regs.NOW_US)
+    unit = now // 1024
+    descs = [env.send(9, 0, 100) for _ in range(SWEEP_FRAMES)]
+    await env.ingress_idle()
+    assert (await env.read(regs.NOW_US)) // 1024 == unit, "admission crossed a time unit"
+    await env.cycles(SETTLE_PER * SWEEP_NUM_STA + SETTLE_BASE + 16)
+    tim_before = await env.read(regs.tim_address(0, 0))
+
+    # Expiry and release
+    base_cycle, base_us = env.cycle, await env.read(regs.NOW_US)
+    expiry = base_cycle + (unit + 2) * 1024 - base_us
+    visits = -(-SWEEP_FRAMES // SWEEP_VISIT)
+    bound = sweep_pass(1, SWEEP_VISIT) * (visits + 1) + SWEEP_FRAMES + 2
+    limit = expiry + bound - env.cycle + 2000
+    await wait_for(env, lambda: all_returned(env, descs), limit, "EXPIRED records")
+    cycles = [state(env, desc).returned_cycle - expiry for desc in descs]
+    statuses = Counter(STATUS_NAME[status(env, desc)] for desc in descs)
+    last = max(state(env, desc).returned_cycle for desc in descs)
+    await env.cycles(max(0, last + SETTLE_PER * SWEEP_NUM_STA + SETTLE_BASE - env.cycle))
+    tim_after = await env.read(regs.tim_address(0, 0))
+    busy = bool(env.model.frames_of((10, 4)))
+    env.report("aging sweep of a sleeping station", [
+        ("station 10 still served at the TIM read", busy),
+        ("records", dict(statuses)), ("first and last after expiry", (min(cycles), max(cycles))),
+        ("bound", bound), ("TIM word 0 of radio 0 before and after", (tim_before, tim_after))])
+
+    problems = []
+    if statuses != Counter({"EXPIRED": SWEEP_FRAMES}):
+        problems.append(f"records {dict(statuses)}, expected {SWEEP_FRAMES} EXPIRED")
+    if min(cycles) < 0 or max(cycles) > bound:
+        problems.append(f"records from {min(cycles)} to {max(cycles)} cycles after the expiry,"
+                        f" bound {bound}")
+    if tim_before != 1 << 9 or tim_after != 0:
+        problems.append(f"TIM bit of station 9 {tim_before:#x} while backlogged and"
+                        f" {tim_after:#x} once every frame expired")
+    await env.configure_ac(BE, lifetime=0)
+    await env.configure_station(9, replace(cfg, sleep=False))
+    await env.set_tick_div(480)
+    await env.set_num_sta(1024)
+    await finish(env)
+    assert not problems, "; ".join(problems)
+
+
+@spec_test("sweep")
+async def sweep_sleeper(dut):
+    await sweep_case(dut, traffic=False)
+
+
+@spec_test("sweep_traffic")
+async def sweep_sleeper_with_traffic(dut):
+    await sweep_case(dut, traffic=True)
