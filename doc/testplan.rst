@@ -439,6 +439,14 @@ Entry                          Sections        Rules and expected values
                                                bound of the last record
 ``top_spec_sweep_traffic``     5.3, 8.2, 10.6  The same while another station is served on
                                                the same radio
+``top_spec_tail_drop``         4.3             Exactly 9 and 19 of a burst of 40 admitted
+                                               with ``F - H`` of 576 to 639 at ``ALPHA`` -8 and
+                                               -7, the rest ``DROPPED`` and counted
+``top_spec_bounds``            8.1, 8.5, 8.6   Requests exactly 16 cycles after a station
+                                               commit, an AC commit and a delete, and 64
+                                               cycles after a rate update, see the new values
+``top_spec_enable``            8.1             Descriptors 16 cycles or more after an enable
+                                               commit valid, after a disable ``INVALID``
 ``top_spec_twt``               7.6, 8.3        No batch before a start in the future, first
                                                batch within 8 x ``NUM_STA`` + 64 cycles of each
                                                start, none from the lead end to the next start,

@@ -240,7 +240,7 @@ TESTS += [
     for index, group in enumerate(("streams", "limits", "budget", "counters", "retry", "delete",
                                    "stations", "timebase", "validation", "registers", "twt", "bar",
                                    "counter_race", "blocks", "sweep",
-                                   "sweep_traffic"))
+                                   "sweep_traffic", "tail_drop", "bounds", "enable"))
 ]
 
 # Soak seeds, listed only for make soak

@@ -242,6 +242,16 @@ async def empty(env, radio, ac, txop, what):
     return reason(beats)
 
 
+async def serve_all(env, radio, ac, descs, what):
+    """Batches without loss until every descriptor has come back."""
+    while not all_returned(env, descs):
+        if not any(state(env, desc).state in ("queued", "retry") for desc in descs):
+            await env.cycles(16)
+            continue
+        taken = await batch(env, radio, ac, TXOP_FULL, what)
+        await complete(env, radio, taken)
+
+
 async def complete(env, radio, taken, lost=(), measured=None):
     env.radios[radio].complete(taken, lost=set(lost),
                                measured=math.ceil(taken.estimate()) if measured is None
@@ -1366,3 +1376,195 @@ async def sweep_sleeper(dut):
 @spec_test("sweep_traffic")
 async def sweep_sleeper_with_traffic(dut):
     await sweep_case(dut, traffic=True)
+
+
+# ============================================================================
+# Exact tail drop at two ALPHA values (section 4.3)
+# ============================================================================
+
+@spec_test("tail_drop")
+async def tail_drop_exact(dut):
+    """A burst into one sleeping queue with HEADROOM 640 blocks below the total.
+
+    With F - H between 576 and 639 once a block is in use, ALPHA -8 admits
+    Q below floor((F - H) / 64) = 9 and ALPHA -7 Q below floor((F - H) / 32)
+    = 19, so exactly 9 and 19 descriptors of a burst of 40 are admitted.
+    """
+    env = await start(dut, watchdog_cycles=100000)
+    await env.set_headroom(16384 - 640)
+    await env.configure_ac(BE, alpha=-8)
+    await env.configure_ac(VO, alpha=-7)
+    cfg = await env.configure_station(120, station(sleep=True))
+    await env.set_rates(120, RATE_TOP)
+    rows, problems = [], []
+    for tid, ac, expected in ((0, BE, 9), (6, VO, 19)):
+        burst = [env.send(120, tid, 100) for _ in range(40)]
+        seen = await snapshot_after(env, 120, ac, await last_ingress(env, burst))
+        await wait_for(env, lambda: all(state(env, desc).state != "releasing" and
+                                        (status(env, desc) is not None or
+                                         state(env, desc).state == "queued")
+                                        for desc in burst), 400, "drop records")
+        dropped = [index for index, desc in enumerate(burst) if status(env, desc) is not None]
+        rows.append((f"ALPHA of AC {ac}", f"{40 - len(dropped)} admitted, first drop at"
+                     f" {dropped[0] if dropped else None}, counters {seen[:2]}"))
+        if dropped != list(range(expected, 40)) or seen[:2] != [expected, 40 - expected]:
+            problems.append(f"AC {ac}: dropped burst positions {dropped[:3]}..., counters"
+                            f" {seen[:2]}, expected the first {expected} admitted")
+    env.report("tail drop", rows)
+    await env.set_headroom(64)
+    await env.configure_ac(BE, alpha=0)
+    await env.configure_ac(VO, alpha=0)
+    await env.configure_station(120, replace(cfg, sleep=False))
+    await finish(env)
+    assert not problems, "; ".join(problems)
+
+
+# ============================================================================
+# Commits, rate updates and deletes at their exact bounds (sections 8.1, 8.5, 8.6)
+# ============================================================================
+
+async def request_at(env, radio, ac, txop, target):
+    """A request whose handshake falls in cycle target, with the radio idle."""
+    dut = env.dut
+    port = env.radios[radio]
+    while True:
+        await RisingEdge(dut.clk)
+        cycle = int(dut.cycle.value)
+        assert cycle < target, f"cycle {target} for the request already passed"
+        if cycle == target - 1:
+            break
+    port.req_data.value = (ac << 18) | txop
+    port.req_valid.value = 1
+    request_cycle, beats, taken = await port.finish_request(ac, txop)
+    assert request_cycle == target, f"request handshake at {request_cycle}, aimed at {target}"
+    return beats, taken
+
+
+def last_access(env, address):
+    return max(cycle for cycle, write, where, _ in env.watch.apb if write and where == address)
+
+
+@spec_test("bounds")
+async def commit_bounds(dut):
+    """Requests 16 cycles after station and AC commits and a delete, 64 after a rate update."""
+    env = await start(dut, watchdog_cycles=100000)
+    problems, rows = [], []
+
+    # Rate update, 64 cycles
+    await env.configure_station(110, station(max_mpdus=1))
+    env.send(110, 0, 2040)
+    await env.ingress_idle()
+    await env.cycles(SETTLE_PER * 1024 + SETTLE_BASE)
+    await env.set_rate(0, 110, RATE_TOP)
+    await env.rate_source.wait()
+    await env.cycles(2)
+    update = env.model.rate(110, 0).changes[-1][0]
+    beats, taken = await request_at(env, 0, BE, 656, update + 64)
+    rows.append(("request 64 cycles after a rate update", f"reason {reason(beats)}"))
+    if taken is None:
+        problems.append(f"request 64 cycles after the rate update: reason {reason(beats)},"
+                        f" a frame of cost 2,044 fits B1 2,047 at code 65,535")
+    else:
+        await complete(env, 0, taken)
+
+    # Station commit, 16 cycles
+    cfg = await env.configure_station(111, station(max_mpdus=8))
+    await env.set_rate(0, 111, RATE_TOP)
+    await env.rate_source.wait()
+    frames = [env.send(111, 0, 100) for _ in range(8)]
+    await env.ingress_idle()
+    await env.cycles(SETTLE_PER * 1024 + SETTLE_BASE)
+    await env.configure_station(111, replace(cfg, max_mpdus=2))
+    await env.cycles(1)
+    commit = last_access(env, regs.STA_CMD)
+    beats, taken = await request_at(env, 0, BE, TXOP_FULL, commit + COMMIT_BOUND)
+    size = len(taken.frames) if taken else None
+    rows.append(("request 16 cycles after an MPDU limit of 2", f"{size} MPDUs"))
+    if size != 2:
+        problems.append(f"request 16 cycles after a commit of MPDU limit 2: {size} MPDUs,"
+                        f" reason {reason(beats)}")
+    if taken:
+        await complete(env, 0, taken)
+
+    # AC commit, 16 cycles: a TXOP limit of 656 leaves B1 2,047 for a cost of 2,048
+    await env.configure_station(111, cfg)
+    await serve_all(env, 0, BE, frames, "station 111")
+    env.send(111, 0, 2041)
+    await env.ingress_idle()
+    await env.cycles(SETTLE_PER * 1024 + SETTLE_BASE)
+    await env.configure_ac(BE, txop=656)
+    await env.cycles(1)
+    commit = last_access(env, regs.AC_CMD)
+    beats, taken = await request_at(env, 0, BE, TXOP_FULL, commit + COMMIT_BOUND)
+    rows.append(("request 16 cycles after a TXOP limit of 656", f"reason {reason(beats)}"))
+    if taken is not None or reason(beats) != TXOP_SHORT:
+        problems.append(f"request 16 cycles after a TXOP limit commit of 656: reason"
+                        f" {reason(beats)}, expected TXOP_SHORT")
+        if taken:
+            await complete(env, 0, taken)
+    await env.configure_ac(BE, txop=TXOP_FULL)
+
+    # Delete, 16 cycles
+    await env.cycles(COMMIT_BOUND + 4)
+    await env.delete_station(111)
+    await env.cycles(1)
+    delete = last_access(env, regs.STA_CMD)
+    beats, taken = await request_at(env, 0, BE, TXOP_FULL, delete + COMMIT_BOUND)
+    rows.append(("request 16 cycles after a delete", f"reason {reason(beats)}"))
+    if taken is not None or reason(beats) != NO_STATION:
+        problems.append(f"request 16 cycles after a delete: reason {reason(beats)}")
+        if taken:
+            await complete(env, 0, taken)
+    await env.wait_delete(111)
+    env.report("exact bounds", rows)
+    await finish(env)
+    assert not problems, "; ".join(problems)
+
+
+# ============================================================================
+# Validation against enable and disable commits (section 8.1)
+# ============================================================================
+
+async def stream_around(env, sta, address, action, count=40):
+    """Back-to-back descriptors with an APB action in the middle; (offset, desc) pairs."""
+    descs = [env.send(sta, 0, 100) for _ in range(count)]
+    await env.cycles(8)
+    await action()
+    await env.cycles(1)
+    access = last_access(env, address)
+    await env.ingress_idle()
+    return [(state(env, desc).cycle - access, desc) for desc in descs]
+
+
+@spec_test("enable")
+async def enable_bounds(dut):
+    """Descriptors 16 cycles or more after an enable commit are valid, after a disable invalid."""
+    env = await start(dut, watchdog_cycles=100000)
+    cfg = station(max_mpdus=64)
+    await env.configure_station(115, replace(cfg, enable=False, sleep=True))
+    await env.set_rates(115, RATE_TOP)
+    problems, rows = [], []
+
+    async def enable():
+        await env.configure_station(115, replace(cfg, sleep=True))
+
+    async def disable():
+        await env.configure_station(115, replace(cfg, enable=False, sleep=True))
+
+    for name, action, late_invalid in (("enable", enable, False), ("disable", disable, True)):
+        pairs = await stream_around(env, 115, regs.STA_CMD, action)
+        await wait_for(env, lambda: all(status(env, desc) is not None or
+                                        state(env, desc).state == "queued"
+                                        for _, desc in pairs), 400, "records")
+        late = [(offset, status(env, desc)) for offset, desc in pairs if offset >= COMMIT_BOUND]
+        early = [offset for offset, desc in pairs if offset < 0]
+        wrong = [offset for offset, code in late if (code == INVALID) != late_invalid]
+        rows.append((name, f"offsets {pairs[0][0]} to {pairs[-1][0]}, {len(late)} at 16 or"
+                     f" more, {len(wrong)} wrong"))
+        if wrong or not late or not early:
+            problems.append(f"{name}: descriptors at offsets {wrong[:6]} judged wrongly"
+                            f" ({len(late)} at 16 cycles or more, {len(early)} before)")
+    env.report("validation against station commits", rows)
+    await env.configure_station(115, cfg)
+    await finish(env)
+    assert not problems, "; ".join(problems)
