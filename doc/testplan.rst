@@ -447,6 +447,13 @@ Entry                          Sections        Rules and expected values
                                                cycles after a rate update, see the new values
 ``top_spec_enable``            8.1             Descriptors 16 cycles or more after an enable
                                                commit valid, after a disable ``INVALID``
+``top_spec_linking``           5.2, 7.4, 7.6   A request 64 + 4 x ``NUM_STA`` + 64 + 8 cycles
+                                               after an enqueue (``NUM_STA`` 16 and 1,024), and
+                                               4 x ``NUM_STA`` + 64 + 8 after a radio added to
+                                               the mask or a wake, gets a batch
+``top_spec_linking_load``      7.6, 10.6       The same for an enqueue that follows 1,000
+                                               enqueues to sleeping stations, with their 1,000
+                                               TIM bits set
 ``top_spec_twt``               7.6, 8.3        No batch before a start in the future, first
                                                batch within 8 x ``NUM_STA`` + 64 cycles of each
                                                start, none from the lead end to the next start,

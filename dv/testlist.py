@@ -240,7 +240,8 @@ TESTS += [
     for index, group in enumerate(("streams", "limits", "budget", "counters", "retry", "delete",
                                    "stations", "timebase", "validation", "registers", "twt", "bar",
                                    "counter_race", "blocks", "sweep",
-                                   "sweep_traffic", "tail_drop", "bounds", "enable"))
+                                   "sweep_traffic", "tail_drop", "bounds", "enable",
+                                   "linking", "linking_load"))
 ]
 
 # Soak seeds, listed only for make soak

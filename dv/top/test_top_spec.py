@@ -1568,3 +1568,114 @@ async def enable_bounds(dut):
     await env.configure_station(115, cfg)
     await finish(env)
     assert not problems, "; ".join(problems)
+
+
+# ============================================================================
+# Linking bounds after a queue event, a mask change and a wake (sections 5.2, 7.4, 7.6)
+# ============================================================================
+
+VISIBLE   = 64    # admitted frame visible to the scheduler
+PRESENTED = 8     # linked at the head of an empty list until presented
+
+
+def settle_bound(num_sta):
+    return SETTLE_PER * num_sta + SETTLE_BASE
+
+
+async def linked_by(env, radio, origin, num_sta, what, rows, problems, visible=0):
+    bound = visible + settle_bound(num_sta) + PRESENTED
+    beats, taken = await request_at(env, radio, BE, TXOP_FULL, origin + bound)
+    rows.append((what, f"request {bound} cycles after, reason {reason(beats)}"))
+    if taken is None:
+        problems.append(f"{what}: request {bound} cycles after answered with reason"
+                        f" {reason(beats)}")
+        return None
+    await complete(env, radio, taken)
+    return taken
+
+
+@spec_test("linking")
+async def linking_bounds(dut):
+    """A request at the bound after the event that makes a station servable gets its batch."""
+    env = await start(dut, watchdog_cycles=100000)
+    rows, problems = [], []
+
+    # Enqueue to an empty queue, NUM_STA 16 and 1,024
+    for num_sta, sta in ((16, 3), (1024, 1023)):
+        await env.set_num_sta(num_sta)
+        await env.configure_station(sta, station(max_mpdus=8))
+        await env.set_rates(sta, RATE_TOP)
+        await env.cycles(settle_bound(num_sta))
+        desc = env.send(sta, 0, 100)
+        await env.ingress_idle()
+        await linked_by(env, 0, state(env, desc).cycle, num_sta,
+                        f"enqueue to station {sta}, NUM_STA {num_sta}", rows, problems,
+                        visible=VISIBLE)
+        await wait_for(env, lambda: all_returned(env, [desc]), 2000, "record")
+
+    # Radio added to the mask of a backlogged station, radio 0 never asks
+    cfg = await env.configure_station(1022, station(radios=0b001, max_mpdus=2))
+    await env.set_rates(1022, RATE_TOP)
+    descs = [env.send(1022, 0, 100) for _ in range(8)]
+    await env.ingress_idle()
+    await env.cycles(settle_bound(1024))
+    await env.configure_station(1022, replace(cfg, radios=0b010))
+    await env.cycles(1)
+    await linked_by(env, 1, last_access(env, regs.STA_CMD), 1024,
+                    "radio 1 given to a backlogged station", rows, problems)
+
+    # Wake
+    await env.configure_station(1022, replace(cfg, radios=0b010, sleep=True))
+    await env.cycles(settle_bound(1024) + 2000)
+    await env.configure_station(1022, replace(cfg, radios=0b010))
+    await env.cycles(1)
+    await linked_by(env, 1, last_access(env, regs.STA_CMD), 1024,
+                    "sleeping station woken", rows, problems)
+    env.report("linking bounds", rows)
+    await serve_all(env, 1, BE, descs, "station 1,022")
+    await finish(env)
+    assert not problems, "; ".join(problems)
+
+
+SLEEPERS = 1000
+
+
+@spec_test("linking_load")
+async def linking_under_load(dut):
+    """The enqueue that makes station 1,023 servable comes last of 1,001 queue events.
+
+    Stations 0 to 999 sleep on radio 0 and each receives one descriptor just
+    before station 1,023 does, so the ring updates of 1,000 events wait ahead
+    of the one that links station 1,023. The settle bound still holds.
+    """
+    env = await start(dut, watchdog_cycles=400000)
+    sleeper = station(sleep=True, max_mpdus=1)
+    for sta in range(SLEEPERS):
+        await env.configure_station(sta, sleeper)
+    await env.configure_station(1023, station(max_mpdus=8))
+    await env.set_rates(1023, RATE_TOP)
+    await env.cycles(settle_bound(1024))
+    rows, problems = [], []
+
+    burst = [env.send(sta, 0, 100) for sta in range(SLEEPERS)]
+    target = env.send(1023, 0, 100)
+    await env.ingress_idle()
+    first, last = state(env, burst[0]).cycle, state(env, target).cycle
+    rows.append(("queue events", f"{SLEEPERS + 1} in {last - first + 1} cycles"))
+    taken = await linked_by(env, 0, last, 1024, "station 1,023 after 1,000 sleepers", rows,
+                            problems, visible=VISIBLE)
+    if taken is not None and taken.sta != 1023:
+        problems.append(f"batch for station {taken.sta}, which sleeps")
+    await env.cycles(settle_bound(1024))
+    words = [await env.read(regs.tim_address(0, word)) for word in range(32)]
+    set_bits = sum(bin(word).count("1") for word in words)
+    rows.append(("TIM bits of radio 0", set_bits))
+    if set_bits != SLEEPERS:
+        problems.append(f"{set_bits} TIM bits set on radio 0 with {SLEEPERS} sleepers backlogged")
+    env.report("linking under load", rows)
+
+    # Wake the sleepers on every radio and serve them
+    for sta in range(SLEEPERS):
+        await env.configure_station(sta, replace(sleeper, sleep=False, radios=0b111))
+    await finish(env, acs=(BE,))
+    assert not problems, "; ".join(problems)
