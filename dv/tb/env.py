@@ -93,8 +93,11 @@ class Env:
     async def _ingress_loop(self):
         while True:
             frame = await self.ing_monitor.recv(compact=False)
-            self.ingress_cycles.append(frame.tuser[0])
-            self.model.ingress(frame.tdata[0], frame.tuser[0])
+
+            # i_ing_tlast is ignored, so a frame of several beats is several descriptors
+            for word, stamp in zip(frame.tdata, frame.tuser):
+                self.ingress_cycles.append(stamp)
+                self.model.ingress(word, stamp)
 
     async def _egress_loop(self):
         while True:
