@@ -380,8 +380,8 @@ of the interface specification, one test list entry per group. Every test of
 the file also checks the stream rules at every port in every cycle: ``valid``
 and data held until the transfer, ``o_egr_tlast`` high on every record,
 reserved fields zero in records and batch headers, ``sn`` zero when
-``sn_valid`` is clear, and ``o_req_ready`` low from a request to the last beat
-of its batch.
+``sn_valid`` is clear, ``o_req_ready`` low from a request to the last beat
+of its batch, and ``o_pready`` high in every APB access phase.
 
 =============================  ==============  ==================================================
 Entry                          Sections        Rules and expected values
@@ -454,6 +454,9 @@ Entry                          Sections        Rules and expected values
 ``top_spec_linking_load``      7.6, 10.6       The same for an enqueue that follows 1,000
                                                enqueues to sleeping stations, with their 1,000
                                                TIM bits set
+``top_spec_ingress``           2.1, 3.1        Descriptors in frames of 4 beats with
+                                               ``i_ing_tlast`` low inside, and with every
+                                               reserved bit set, each admitted and sent
 ``top_spec_twt``               7.6, 8.3        No batch before a start in the future, first
                                                batch within 8 x ``NUM_STA`` + 64 cycles of each
                                                start, none from the lead end to the next start,

@@ -241,7 +241,7 @@ TESTS += [
                                    "stations", "timebase", "validation", "registers", "twt", "bar",
                                    "counter_race", "blocks", "sweep",
                                    "sweep_traffic", "tail_drop", "bounds", "enable",
-                                   "linking", "linking_load"))
+                                   "linking", "linking_load", "ingress"))
 ]
 
 # Soak seeds, listed only for make soak

@@ -8,6 +8,7 @@ from dataclasses import replace
 
 import cocotb
 from cocotb.triggers import RisingEdge
+from cocotbext.axi import AxiStreamFrame
 
 from model.aud_model import RETURNED, StationConfig
 from model.records import (BE, BK, FLUSHED, INVALID, MGMT, NO_STATION, OK,
@@ -41,6 +42,8 @@ DELETE_BOUND  = 4              # cycles from a delete to INVALID descriptors
 COMMIT_BOUND  = 16             # cycles from a commit or delete to the scheduler
 SETTLE_BASE   = 64
 SETTLE_PER    = 4
+VISIBLE       = 64             # admitted frame visible to the scheduler
+PRESENTED     = 8              # linked at the head of an empty list until presented
 
 # o_irq follows an IRQ_ENABLE write 3 cycles after the access. The
 # specification gives no bound, so the level is sampled 8 cycles after.
@@ -172,13 +175,19 @@ class PortWatch:
         assert not self.problems, "; ".join(self.problems)
 
 
-async def watch_apb(env, log):
+async def watch_apb(env, watch):
+    """Logs every APB access and checks that its access phase has no wait state."""
     dut = env.dut
     while True:
         await RisingEdge(dut.clk)
-        if value_of(dut.apb_psel) and value_of(dut.apb_penable) and value_of(dut.apb_pready):
-            log.append((value_of(dut.cycle), value_of(dut.apb_pwrite), value_of(dut.apb_paddr),
-                        value_of(dut.apb_pwdata) or 0))
+        if not (value_of(dut.apb_psel) and value_of(dut.apb_penable)):
+            continue
+        cycle = value_of(dut.cycle)
+        if not value_of(dut.apb_pready):
+            watch.problem(f"APB access phase without o_pready at cycle {cycle}")
+            continue
+        watch.apb.append((cycle, value_of(dut.apb_pwrite), value_of(dut.apb_paddr),
+                          value_of(dut.apb_pwdata) or 0))
 
 
 async def start(dut, watchdog_cycles, **options):
@@ -188,7 +197,7 @@ async def start(dut, watchdog_cycles, **options):
     # A shifted start or random loss would turn a single-frame batch into a retry
     for radio in env.radios:
         radio.configure(loss=0.0, ssn_shift=0.0)
-    cocotb.start_soon(watch_apb(env, env.watch.apb))
+    cocotb.start_soon(watch_apb(env, env.watch))
     return env
 
 
@@ -1574,10 +1583,6 @@ async def enable_bounds(dut):
 # Linking bounds after a queue event, a mask change and a wake (sections 5.2, 7.4, 7.6)
 # ============================================================================
 
-VISIBLE   = 64    # admitted frame visible to the scheduler
-PRESENTED = 8     # linked at the head of an empty list until presented
-
-
 def settle_bound(num_sta):
     return SETTLE_PER * num_sta + SETTLE_BASE
 
@@ -1678,4 +1683,42 @@ async def linking_under_load(dut):
     for sta in range(SLEEPERS):
         await env.configure_station(sta, replace(sleeper, sleep=False, radios=0b111))
     await finish(env, acs=(BE,))
+    assert not problems, "; ".join(problems)
+
+
+# ============================================================================
+# Ingress beats with tlast low and reserved bits set (sections 2.1, 3.1)
+# ============================================================================
+
+INGRESS_RESERVED = 1 << 63 | ((1 << 30) - 1) << 66
+
+
+@spec_test("ingress")
+async def ingress_format(dut):
+    """Descriptors in frames of 4 beats and with every reserved bit set are each taken alone."""
+    env = await start(dut, watchdog_cycles=60000)
+    await env.configure_station(130, station(max_mpdus=64))
+    await env.set_rates(130, RATE_TOP)
+    descs = [env.descriptor(130, 0, 100 + index) for index in range(12)]
+    for group in range(3):
+        words = [desc.word() | (INGRESS_RESERVED if index % 2 else 0)
+                 for index, desc in enumerate(descs[4 * group:4 * group + 4])]
+        env.ing.send_nowait(AxiStreamFrame(words))
+    await env.ingress_idle()
+    await env.cycles(VISIBLE + 16)
+    problems = []
+    if len(env.ingress_cycles) != 12:
+        problems.append(f"{len(env.ingress_cycles)} ingress beats seen, 12 sent")
+    taken = await batch(env, 0, BE, TXOP_FULL, "12 descriptors")
+    cookies = [frame.desc.cookie for frame in taken.frames]
+    if cookies != [desc.cookie for desc in descs]:
+        problems.append(f"batch of cookies {cookies}, expected {[desc.cookie for desc in descs]}")
+    await complete(env, 0, taken)
+    await serve_all(env, 0, BE, descs, "rest of the 12 descriptors")
+    statuses = Counter(STATUS_NAME[status(env, desc)] for desc in descs)
+    env.report("ingress format", [("beats", len(env.ingress_cycles)),
+                                  ("records", dict(statuses))])
+    if statuses != Counter({"OK": 12}):
+        problems.append(f"records {dict(statuses)}, expected 12 OK")
+    await finish(env)
     assert not problems, "; ".join(problems)
