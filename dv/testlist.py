@@ -231,7 +231,7 @@ TESTS += [
 ]
 
 # ============================================================================
-# Rules of the interface specification, one entry per rule group
+# Interface rules at their limits, one entry per rule group
 # ============================================================================
 
 TESTS += [

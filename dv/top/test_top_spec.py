@@ -1,5 +1,5 @@
 # ============================================================================
-# test_top_spec.py  Interface rules checked against the specification figures
+# test_top_spec.py  Interface rules at their limits and bounds
 # ============================================================================
 
 import math
@@ -28,7 +28,7 @@ def spec_test(group):
 
 
 # ============================================================================
-# Figures of the specification
+# Interface figures
 # ============================================================================
 
 TXOP_FULL     = 64000          # reset TXOP limit, 1/16 us
@@ -45,8 +45,8 @@ SETTLE_PER    = 4
 VISIBLE       = 64             # admitted frame visible to the scheduler
 PRESENTED     = 8              # linked at the head of an empty list until presented
 
-# o_irq follows an IRQ_ENABLE write 3 cycles after the access. The
-# specification gives no bound, so the level is sampled 8 cycles after.
+# o_irq follows an IRQ_ENABLE write 3 cycles after the access, and no bound
+# is set for it, so the level is sampled 8 cycles after the write.
 IRQ_SETTLE    = 8
 
 # ============================================================================
