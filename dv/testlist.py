@@ -243,6 +243,20 @@ TESTS += [
              plusargs=("+stress=directed",)),
 ]
 
+# ============================================================================
+# Interface rules at their limits, one entry per rule group
+# ============================================================================
+
+TESTS += [
+    top_test(f"top_spec_{group}", "test_top_spec", seed=100 + index, timeout=900,
+             plusargs=(f"+spec={group}",))
+    for index, group in enumerate(("streams", "limits", "budget", "counters", "retry", "delete",
+                                   "stations", "timebase", "validation", "registers", "twt", "bar",
+                                   "counter_race", "blocks", "sweep",
+                                   "sweep_traffic", "tail_drop", "bounds", "enable",
+                                   "linking", "linking_load", "ingress"))
+]
+
 # Soak seeds, listed only for make soak
 if os.environ.get("AUD_SOAK") == "1":
     TESTS += [
