@@ -996,7 +996,8 @@ The registers are listed below.
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - Same bits. ``o_irq`` is high while any enabled status bit is set
+     - Same bits. ``o_irq`` is high while any enabled status bit is set,
+       and follows a write of either register within 4 cycles
    * - 0x040
      - ``AC_TXOP``
      - RW

@@ -45,9 +45,8 @@ SETTLE_PER    = 4
 VISIBLE       = 64             # admitted frame visible to the scheduler
 PRESENTED     = 8              # linked at the head of an empty list until presented
 
-# o_irq follows an IRQ_ENABLE write 3 cycles after the access, and no bound
-# is set for it, so the level is sampled 8 cycles after the write.
-IRQ_SETTLE    = 8
+# o_irq follows a write of IRQ_STATUS or IRQ_ENABLE within 4 cycles
+IRQ_SETTLE    = 4
 
 # ============================================================================
 # Port rules
