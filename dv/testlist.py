@@ -190,9 +190,7 @@ TESTS += [
     top_test("top_sched_events", "test_top_sched", seed=86, timeout=3600,
              plusargs=("+sched=events",)),
     top_test("top_sched_events_toggle", "test_top_sched", seed=87, timeout=3600,
-             plusargs=("+sched=events_toggle",),
-             known_issue="no TIM bit of a sleeper is seen to clear while traffic runs (every bit "
-                         "clears at quiescence)"),
+             plusargs=("+sched=events_toggle",)),
     top_test("top_sched_deficit_loss", "test_top_sched", seed=88, timeout=900,
              plusargs=("+sched=deficit_loss",)),
 ]

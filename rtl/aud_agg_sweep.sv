@@ -115,6 +115,8 @@ module aud_agg_sweep
   queue_t                     force_queue;
   logic                       force_take;
   logic                       last_forced_r;
+  logic                       last_ahead_r;
+  logic                       post_ready;
   logic                       peek_forced_r;
   logic                       head_forced;
   logic                       e1_backlog_r;
@@ -271,17 +273,19 @@ module aud_agg_sweep
     end
   end
 
-  // A forced peek never follows another one. Lanes can skip marked heads
-  // faster than the sweep visits them, and forced peeks alone would then
-  // keep posted queues and the pass waiting for as long as the skips last.
-  assign force_ready = force_valid && (force_gap_r == '0) && !last_forced_r;
+  // A forced or posted peek is always followed by a peek of the pass, and
+  // forced and posted peeks take turns. Posts can come as fast as the sweep
+  // visits them, and the pass would otherwise stop for as long as they last.
+  assign force_ready = force_valid && (force_gap_r == '0) && !last_ahead_r
+                     && !(last_forced_r && post_valid);
+  assign post_ready = post_valid && !last_ahead_r && !force_ready;
 
-  // One peek per cycle, forced visits first, then posted queues. Every peek
-  // in flight has room in both FIFOs, because a response pulse cannot wait.
+  // One peek per cycle. Every peek in flight has room in both FIFOs, because
+  // a response pulse cannot wait.
   assign peek_load = i_init_done && (!o_peek_valid || i_peek_ready)
                    && (inflight_r != PCW'(PEEK_DEPTH));
   assign force_take = peek_load && force_ready;
-  assign post_take = peek_load && post_valid && !force_ready;
+  assign post_take = peek_load && post_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -289,15 +293,19 @@ module aud_agg_sweep
       inflight_r    <= '0;
       next_r        <= '0;
       last_forced_r <= 1'b0;
+      last_ahead_r  <= 1'b0;
     end else begin
       if (peek_load) begin
-        o_peek_valid  <= 1'b1;
-        last_forced_r <= force_ready;
+        o_peek_valid <= 1'b1;
+        last_ahead_r <= force_ready || post_ready;
+        if (force_ready || post_ready) begin
+          last_forced_r <= force_ready;
+        end
       end else if (i_peek_ready) begin
         o_peek_valid <= 1'b0;
       end
       inflight_r <= inflight_r + PCW'(peek_load) - PCW'(pop);
-      if (peek_load && !post_valid && !force_ready) begin
+      if (peek_load && !post_ready && !force_ready) begin
         if (next_r[TID_W-1:0] == '1 && next_r[QUEUE_W-1:TID_W] >= last_sta_r) begin
           next_r <= '0;
         end else begin
@@ -310,7 +318,7 @@ module aud_agg_sweep
   always_ff @(posedge i_clk) begin
     last_sta_r <= STA_W'(i_num_sta - 1'b1);
     if (peek_load) begin
-      o_peek_queue  <= force_ready ? force_queue : post_valid ? post_queue : next_r;
+      o_peek_queue  <= force_ready ? force_queue : post_ready ? post_queue : next_r;
       peek_forced_r <= force_ready;
     end
   end

@@ -968,6 +968,7 @@ WATCHDOG_US = 100
 STORM_FRAMES = 1000
 STORM_POST_AT = 10000
 POST_TURN_PEEKS = 16
+PASS_POSTED_CYCLES = 20000
 STORM_POST_BOUND = 2 * (16 + 2 * (SWEEP_MAX + 1)) + 8
 
 
@@ -1396,6 +1397,69 @@ async def test_sweep_post_turns(dut):
     assert 200 in first, f"posted queue 200 not among the first peeks: {first}"
     await bench.cycles(400)
     assert not bench.errors, f"{len(bench.errors)} errors, first: {bench.errors[0]}"
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_sweep_pass_posted(dut):
+    """The pass keeps going while posted queues keep the sweep busy.
+
+    Stations 8 to 15 are posted in turn, one queue every cycle, and each of
+    their queues is filled again with eight expired frames whenever it is
+    empty, so that nearly every posted peek opens a queue. A queue whose
+    overdue frames sit behind a management head is never posted, and only the
+    pass opens it. Each pass within the stream is held to the pass figures of
+    the specification, with at most one posted peek between two queues of the
+    pass. Posted peeks used to take every peek while posts kept coming, and
+    the pass stopped for as long as they did.
+    """
+    num_sta = 16
+    bench = Bench(dut, seed=13, ready=1.0, sweep=True, num_sta=num_sta)
+    for ac in range(N_AC):
+        bench.ac_cfg[ac]["lifetime"] = 50
+    posted = [sta << 3 | tid for sta in range(8, 16) for tid in range(8)]
+    behind = fill(bench, 2 << 3 | 1, 6, age=200, length=(60, 60))
+    behind.fresh[0].cls = CLASS_MGMT
+    await bench.start()
+
+    # Counters at every start of the pass, which alone peeks queue 0
+    starts = []
+    seen = 0
+    turn = 0
+    while bench.cycle < PASS_POSTED_CYCLES:
+        for index in posted:
+            queue = bench.queue(index)
+            if not queue.busy and not queue.retries and not queue.fresh:
+                fill(bench, index, 8, age=200, length=(60, 60))
+        while len(bench.posts) < 2:
+            bench.posts.append(posted[turn % len(posted)])
+            turn += 1
+        await bench.cycles(1)
+        if bench.errors:
+            break
+        for cycle, index in bench.peek_log[seen:]:
+            if index == 0:
+                starts.append((cycle, len(bench.peek_log), bench.sweep_visits,
+                               bench.sweep_frames + bench.marks))
+        seen = len(bench.peek_log)
+    bench.posts.clear()
+    await bench.cycles(500)
+    assert not bench.errors, f"{len(bench.errors)} errors, first: {bench.errors[0]}"
+
+    passes = []
+    for (start, peeks, visits, frames), (end, peeks_end, visits_end, frames_end) in zip(
+            starts[1:], starts[2:]):
+        jumps = peeks_end - peeks - 8 * num_sta
+        bound = (16 * num_sta + 2 * jumps + 64 * (visits_end - visits)
+                 + 2 * (frames_end - frames))
+        passes.append((end - start, bound, jumps, visits_end - visits))
+    dut._log.info(f"{bench.sweep_visits} visits, passes within the posts (cycles, bound, "
+                  f"posted peeks, visits): {passes}")
+    assert len(passes) >= 2, f"{len(starts)} pass starts in {PASS_POSTED_CYCLES} cycles of posts"
+    for length, bound, jumps, _ in passes:
+        assert jumps <= 8 * num_sta, f"{jumps} posted peeks within one pass"
+        assert length <= bound, f"pass of {length} cycles, bound {bound}"
+    assert all(frame.expired for frame in behind.fresh[1:]), \
+        "frames behind the management head not marked"
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
