@@ -216,12 +216,12 @@ a pipelined find-first), so a post is never lost and needs no backpressure.
 Posted queues are taken in turn, starting after the last one taken, so that a
 queue posted again after every visit cannot hold back the others.
 
-The sweep peeks one queue per cycle, posted queues first, with up to eight
-peeks in flight. It opens a queue whose data head has expired, or whose
-lossless head or send-pointer frame is older than ``LIFETIME``, because a peek
-does not show overdue data behind a lossless head. A queue whose head a lane
-skipped is peeked ahead of the posted queues and opened when it holds a
-backlog, whatever the ``LIFETIME``, to release a head that was marked before
+The sweep peeks one queue per cycle, with up to eight peeks in flight. It
+opens a queue whose data head has expired, or whose lossless head or
+send-pointer frame is older than ``LIFETIME``, because a peek does not show
+overdue data behind a lossless head. A queue whose head a lane
+skipped is peeked ahead of the pass, in turn with the posted queues, and
+opened when it holds a backlog, whatever the ``LIFETIME``, to release a head that was marked before
 ``LIFETIME`` was cleared or raised. The sweep holds each lane's skip until that
 lane's record of the skipped candidate is granted, so that the forced visit
 does not find the queue still busy with the lane's own open, and then sets the
@@ -231,18 +231,25 @@ Held skips and refused forced visits share the write port of the flags, and a
 lane waits there a few cycles at most, well before it can skip again. A forced
 visit whose open is refused sets its flag again, and forced peeks then pause
 for 64 cycles. The queue is then busy, which always ends (section 6), or its
-station is being deleted, which empties the queue. A forced peek never follows
-another one, because lanes can skip marked heads faster than the sweep visits
-them, and posted queues and the pass would otherwise wait for as long as the
-skips last.
+station is being deleted, which empties the queue.
+
+Forced and posted peeks go ahead of the pass, but every forced or posted peek
+is followed by a peek of the pass, and forced and posted peeks take turns.
+Lanes can skip marked heads faster than the sweep visits them, and the
+scheduler posts a queue again at every ring update of its station while the
+head stays expired, which under steady traffic to sleeping stations keeps
+posts coming as fast as the sweep visits them. Without the turns either
+stream could hold the pass for as long as it lasts, and a queue that only the
+pass opens (overdue data behind a lossless head) would wait with it.
 
 The read stops at the first new data frame that is neither released nor
 overdue, because new frames are in admission order. A marked frame past the
 released prefix therefore ends the read too. A waiting peek takes the next
 grant of the queue-state pipeline after one cycle, so a pass over ``NUM_STA``
 stations takes at most 16 x ``NUM_STA`` cycles, and 8 x ``NUM_STA`` when the
-pipeline is otherwise idle, plus one cycle per posted queue and about 13 + F
-cycles per queue opened, where F is the number of frames read. A lane judges
+pipeline is otherwise idle, plus up to two cycles per posted or forced peek,
+at most one of them per queue of the pass, and about 13 + F cycles per queue
+opened, where F is the number of frames read. A lane judges
 expiry against the time it latched when it accepted the request. Its station
 recheck holds the committed ``TWT_START``, which the TWT sweep advances only in
 the scheduler's copy, so it refuses a period that has not started and leaves

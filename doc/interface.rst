@@ -531,7 +531,9 @@ without a batch in flight it releases the expired frames at the head, up to
 64 per visit, and marks every later data frame that is overdue, so that a frame
 behind a management frame is released as expired once it reaches the head,
 however long it waited. Queues whose expired head the scheduler has found are
-visited ahead of the pass. The pass times are given below.
+visited ahead of the pass, at most one between two station-TIDs of the pass.
+The pass times are given below, and a posted queue counts in the rows that
+apply to it.
 
 .. list-table:: Aging sweep pass
    :header-rows: 1
@@ -541,6 +543,8 @@ visited ahead of the pass. The pass times are given below.
      - Cycles
    * - Reading every station-TID, no queue opened
      - 16 x ``NUM_STA`` or fewer
+   * - Each posted queue read and not opened
+     - 2 or fewer
    * - Each queue opened
      - 64 or fewer
    * - Each frame released or marked

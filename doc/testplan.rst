@@ -152,7 +152,8 @@ Lifetime, aging sweep (5.3)    ``agg_unit`` (``test_sweep``), ``top_review``   `
                                ``top_plan_cases``
                                (``eapol_ahead_of_expired_data``),
                                ``agg_unit`` (``test_sweep_skip_storm``,
-                               ``test_sweep_post_turns``),
+                               ``test_sweep_post_turns``,
+                               ``test_sweep_pass_posted``),
                                ``top_stress_directed``
                                (``marked_heads_against_expired_queue``)
 Batch tag (5.4)                ``top_plan_cases``
