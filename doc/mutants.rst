@@ -272,7 +272,7 @@ takes a few minutes of wall time on 8 jobs.
      - waived
      - Equivalent, see section 7
    * - 26
-     - ``aud_agg_sweep.sv:581``
+     - ``aud_agg_sweep.sv:589``
      - ``swap_add_sub``
      - ``used_retries_r <= used_retries_r + 1'b1;``
      - ``used_retries_r <= used_retries_r - 1'b1;``
