@@ -158,7 +158,7 @@ TESTS += [
              plusargs=("+plan=fairness",),
              known_issue="a station's airtime share off by 8.6% at extreme rates"),
     top_test("top_plan_latency", "test_top_latency", seed=61, timeout=3600,
-             known_issue="first MPDU up to 108 cycles (twt_group_end) and 41 to 44 cycles in two "
+             known_issue="first MPDU up to 108 cycles (twt_group_end) and 41 to 44 cycles in three "
                          "more cases"),
 ]
 
