@@ -158,7 +158,7 @@ TESTS += [
              plusargs=("+plan=fairness",),
              known_issue="a station's airtime share off by 8.6% at extreme rates"),
     top_test("top_plan_latency", "test_top_latency", seed=61, timeout=3600,
-             known_issue="first MPDU up to 108 cycles (twt_group_end) and 41 to 44 cycles in two "
+             known_issue="first MPDU up to 108 cycles (twt_group_end) and 41 to 44 cycles in three "
                          "more cases"),
 ]
 
@@ -190,9 +190,7 @@ TESTS += [
     top_test("top_sched_events", "test_top_sched", seed=86, timeout=3600,
              plusargs=("+sched=events",)),
     top_test("top_sched_events_toggle", "test_top_sched", seed=87, timeout=3600,
-             plusargs=("+sched=events_toggle",),
-             known_issue="no TIM bit of a sleeper is seen to clear while traffic runs (every bit "
-                         "clears at quiescence)"),
+             plusargs=("+sched=events_toggle",)),
     top_test("top_sched_deficit_loss", "test_top_sched", seed=88, timeout=900,
              plusargs=("+sched=deficit_loss",)),
 ]
