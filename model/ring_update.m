@@ -3,31 +3,39 @@
 -- ============================================================================
 
 const
-  STA_COUNT: 2;
-  RING_COUNT: 1;
-  LIST_SLOTS: STA_COUNT + 1;
-  QUANTUM: 1;
-  CHARGE_MAX: 1;
-  DEF_MIN: -1;
-  DEF_MAX: 1;
+  STA_COUNT:   2;
+  RING_COUNT:  1;
+  LIST_SLOTS:  STA_COUNT + 1;
+  QUANTUM:     1;
+  CHARGE_MAX:  1;
+  DEF_MIN:     -1;
+  DEF_MAX:     1;
 
   -- placement by credit round
   PLACE_BY_ROUND: true;
 
   -- writes forwarded into the write stage: 0 none, 1 its own from the cycle
-  -- before, 2 every write since the read (own, take, close, correction)
+  -- before, 2 every write since the read (own, take, withdrawal)
   FORWARD_LEVEL: 2;
 
+  -- a job is not issued for the station of the job just ahead of it
+  JOBS_APART: true;
+
+  -- true: a presented candidate can fail its lead-time test at any time,
+  -- false: it is withdrawn only while another ring holds it taken
+  LEAD_TIME_FAIL: true;
+
+  -- completion corrections of the deficit
+  CORRECTION: false;
+
 type
-  sta_t: scalarset(STA_COUNT);
-  ring_t: 0..RING_COUNT - 1;
-  list_t: 0..1;
-  slot_t: 0..LIST_SLOTS - 1;
-  count_t: 0..LIST_SLOTS;
-  fifo_t: 0..STA_COUNT - 1;
-  depth_t: 0..STA_COUNT;
+  sta_t:     scalarset(STA_COUNT);
+  ring_t:    scalarset(RING_COUNT);
+  list_t:    0..1;
+  slot_t:    0..LIST_SLOTS - 1;
+  count_t:   0..LIST_SLOTS;
   deficit_t: DEF_MIN..DEF_MAX;
-  charge_t: 0..CHARGE_MAX;
+  delta_t:   -CHARGE_MAX..CHARGE_MAX;
 
   -- both TIDs of the AC folded: ready when one TID is backlogged, not busy
   -- and not withheld, held when backlogged but none is ready
@@ -39,45 +47,49 @@ type
   credit_t: enum { CR_OLD, CR_CUR, CR_NEXT };
 
   entry_rec: record
-    place: place_t;
+    place:   place_t;
     deficit: deficit_t;
-    credit: credit_t;
+    credit:  credit_t;
   end;
 
   ring_rec: record
     current: list_t;
-    count: array[list_t] of count_t;
-    list: array[list_t] of array[slot_t] of sta_t;
+    count:   array[list_t] of count_t;
+    list:    array[list_t] of array[slot_t] of sta_t;
   end;
 
+  -- a close or a correction acts on its own ring and evaluates the others
+  job_t: enum { JOB_EVAL, JOB_CLOSE, JOB_CORR };
+
   stage_rec: record
-    valid: boolean;
-    sta: sta_t;
-    backlog: boolean;
+    valid:    boolean;
+    sta:      sta_t;
+    kind:     job_t;
+    ring:     ring_t;
+    delta:    delta_t;
+    backlog:  boolean;
     servable: array[ring_t] of boolean;
-    entry: array[ring_t] of entry_rec;
+    entry:    array[ring_t] of entry_rec;
   end;
 
 var
   -- station inputs
-  queue: array[sta_t] of queue_state_t;
+  queue:   array[sta_t] of queue_state_t;
   allowed: array[sta_t] of array[ring_t] of boolean;
 
   -- ring tables
   entry: array[sta_t] of array[ring_t] of entry_rec;
-  ring: array[ring_t] of ring_rec;
+  ring:  array[ring_t] of ring_rec;
 
-  -- pending flags and FIFO
+  -- pending flags, popped in any order
   pending: array[sta_t] of boolean;
-  fifo: array[fifo_t] of sta_t;
-  fifo_count: depth_t;
 
   -- pipeline: read, then decide and write
   rd: stage_rec;
   wr: stage_rec;
 
   -- deficit applied at each event, and credits given in each round
-  ledger: array[sta_t] of array[ring_t] of deficit_t;
+  ledger:   array[sta_t] of array[ring_t] of deficit_t;
   credited: array[sta_t] of array[ring_t] of array[list_t] of boolean;
 
 -- ----------------------------------------------------------------------------
@@ -125,14 +137,33 @@ begin
   return 1;
 end;
 
-procedure mark_pending(s: sta_t);
+function held(r: ring_t): count_t;
+var
+  n: count_t;
 begin
-  if !pending[s] then
-    pending[s] := true;
-    assert fifo_count < STA_COUNT "pending FIFO overflow";
-    fifo[fifo_count] := s;
-    fifo_count := fifo_count + 1;
-  endif;
+  n := 0;
+  for s: sta_t do
+    if entry[s][r].place = P_TAKEN then
+      n := n + 1;
+    endif;
+  endfor;
+  return n;
+end;
+
+function taken_elsewhere(s: sta_t; r: ring_t): boolean;
+begin
+  return exists other: ring_t do other != r & entry[s][other].place = P_TAKEN endexists;
+end;
+
+function closing_now(s: sta_t; r: ring_t): boolean;
+begin
+  return (rd.valid & rd.kind = JOB_CLOSE & rd.sta = s & rd.ring = r) |
+         (wr.valid & wr.kind = JOB_CLOSE & wr.sta = s & wr.ring = r);
+end;
+
+function in_pipeline(s: sta_t): boolean;
+begin
+  return (rd.valid & rd.sta = s) | (wr.valid & wr.sta = s);
 end;
 
 procedure link(r: ring_t; l: list_t; s: sta_t);
@@ -182,6 +213,35 @@ begin
   endif;
 end;
 
+procedure swap(r: ring_t);
+begin
+  assert ring[r].count[ring[r].current] = 0 & ring[r].count[1 - ring[r].current] > 0 & held(r) = 0
+    "swap with a station in the current list or taken";
+  ring[r].current := 1 - ring[r].current;
+  for s: sta_t do
+    shift_credit(entry[s][r]);
+    credited[s][r][0] := credited[s][r][1];
+    credited[s][r][1] := false;
+  endfor;
+  if FORWARD_LEVEL < 2 then
+    if rd.valid then
+      shift_credit(rd.entry[r]);
+    endif;
+    if wr.valid then
+      shift_credit(wr.entry[r]);
+    endif;
+  endif;
+end;
+
+-- a positive deficit is lost with the backlog, a negative one is repaid
+procedure drop_credit(s: sta_t; r: ring_t; var e: entry_rec);
+begin
+  if e.deficit > 0 then
+    e.deficit := 0;
+    ledger[s][r] := 0;
+  endif;
+end;
+
 -- ----------------------------------------------------------------------------
 -- Placement
 -- ----------------------------------------------------------------------------
@@ -211,46 +271,120 @@ begin
   return 1;
 end;
 
-procedure write_stage();
+procedure write_ring(r: ring_t);
 var
   e: entry_rec;
 var
   s: sta_t;
 var
-  round: list_t;
+  special: boolean;
+var
+  closing: boolean;
+var
+  both_empty: boolean;
 var
   target: list_t;
+var
+  swap_now: boolean;
 begin
   s := wr.sta;
-  for r: ring_t do
-    -- the entry as read, or as it stands now when every write since the read is forwarded
-    e := wr.entry[r];
-    if FORWARD_LEVEL = 2 then
-      e := entry[s][r];
-    endif;
 
-    if e.place != P_TAKEN then
+  -- the entry as read, or as it stands now when every write since the read is forwarded
+  e := wr.entry[r];
+  if FORWARD_LEVEL = 2 then
+    e := entry[s][r];
+  endif;
+  special := wr.kind != JOB_EVAL & wr.ring = r;
+  closing := special & wr.kind = JOB_CLOSE & e.place = P_TAKEN;
+  both_empty := ring[r].count[0] = 0 & ring[r].count[1] = 0;
+  swap_now := false;
+
+  -- close or correction on its own ring
+  if special then
+    assert wr.kind = JOB_CORR | closing "close of a station not taken";
+    e.deficit := saturate(e.deficit + wr.delta);
+    ledger[s][r] := saturate(ledger[s][r] + wr.delta);
+  endif;
+  if closing then
+    e.place := P_OUT;
+  endif;
+
+  -- a correction changes the deficit only
+  if special & !closing then
+    entry[s][r] := e;
+  elsif e.place != P_TAKEN then
+    assert entry[s][r].place != P_TAKEN | closing "pipeline moves a taken station";
+
+    if wr.servable[r] & e.place = P_OUT then
+      if place_round(s, r, e) = 0 then
+        target := ring[r].current;
+      else
+        target := 1 - ring[r].current;
+      endif;
+      link(r, target, s);
+      e.place := list_place(target);
+
+      -- first station for the next round with both lists empty
+      swap_now := target != ring[r].current & both_empty;
+    elsif !wr.servable[r] & in_list(e.place) then
+      unlink(r, list_of(e.place), s);
+      e.place := P_OUT;
       if !wr.backlog then
-        e.deficit := 0;
-        ledger[s][r] := 0;
+        drop_credit(s, r, e);
       endif;
+    elsif !in_list(e.place) & !wr.backlog then
+      drop_credit(s, r, e);
+    endif;
+    entry[s][r] := e;
+  endif;
 
-      if wr.servable[r] & e.place = P_OUT then
-        round := place_round(s, r, e);
-        if round = 0 then
-          target := ring[r].current;
-        else
-          target := 1 - ring[r].current;
-        endif;
-        link(r, target, s);
-        e.place := list_place(target);
-      elsif !wr.servable[r] & in_list(e.place) then
-        unlink(r, list_of(e.place), s);
-        e.place := P_OUT;
-      endif;
-      entry[s][r] := e;
+  -- a close that frees the last taken station swaps in the same step
+  if closing & held(r) = 0 & ring[r].count[ring[r].current] = 0 & ring[r].count[1 - ring[r].current] > 0 then
+    swap_now := true;
+  endif;
+  if swap_now & held(r) = 0 then
+    swap(r);
+  endif;
+end;
+
+-- one issue slot: the write stage places and the read stage moves up
+procedure advance();
+begin
+  if wr.valid then
+    for r: ring_t do
+      write_ring(r);
+    endfor;
+  endif;
+
+  -- without forwarding from its own write, the next stage keeps the entry it read
+  wr := rd;
+  if FORWARD_LEVEL = 1 & wr.valid then
+    for r: ring_t do
+      wr.entry[r] := entry[wr.sta][r];
+    endfor;
+  endif;
+
+  undefine rd;
+  rd.valid := false;
+end;
+
+procedure issue(s: sta_t);
+begin
+  rd.valid := true;
+  rd.sta := s;
+  rd.kind := JOB_EVAL;
+  rd.backlog := backlogged(s);
+  for r: ring_t do
+    rd.servable[r] := servable(s, r);
+    if FORWARD_LEVEL < 2 then
+      rd.entry[r] := entry[s][r];
     endif;
   endfor;
+end;
+
+function may_issue(s: sta_t): boolean;
+begin
+  return !JOBS_APART | !rd.valid | rd.sta != s;
 end;
 
 -- ----------------------------------------------------------------------------
@@ -263,16 +397,24 @@ ruleset s: sta_t; next: queue_state_t do
   rule "queue event" true ==>
   begin
     queue[s] := next;
-    mark_pending(s);
+    pending[s] := true;
   end;
 end;
 
--- station commit, TWT period start or end, lead-time pend
+-- the background refresh, and a job of the station for another ring
+ruleset s: sta_t do
+  rule "refresh" !pending[s] ==>
+  begin
+    pending[s] := true;
+  end;
+end;
+
+-- station commit, TWT period start or end, radio mask change
 ruleset s: sta_t; r: ring_t do
   rule "allow change" true ==>
   begin
     allowed[s][r] := !allowed[s][r];
-    mark_pending(s);
+    pending[s] := true;
   end;
 end;
 
@@ -289,74 +431,65 @@ ruleset r: ring_t; k: slot_t do
   end;
 end;
 
-ruleset s: sta_t; r: ring_t; charge: charge_t do
-  rule "close" entry[s][r].place = P_TAKEN ==>
+-- a presented candidate that fails its lead-time test, or whose station-TID
+-- another radio has taken, leaves the list with its deficit and round
+ruleset r: ring_t; k: slot_t do
+  rule "withdraw"
+    k < 2 & k < ring[r].count[ring[r].current] &
+    (LEAD_TIME_FAIL | taken_elsewhere(ring[r].list[ring[r].current][k], r)) ==>
+  var
+    s: sta_t;
   begin
+    s := ring[r].list[ring[r].current][k];
+    unlink(r, ring[r].current, s);
     entry[s][r].place := P_OUT;
-    entry[s][r].deficit := saturate(entry[s][r].deficit - charge);
-    ledger[s][r] := saturate(ledger[s][r] - charge);
-    mark_pending(s);
+    pending[s] := true;
   end;
 end;
 
 ruleset r: ring_t do
-  rule "swap" ring[r].count[ring[r].current] = 0 & ring[r].count[1 - ring[r].current] > 0 ==>
+  rule "swap" ring[r].count[ring[r].current] = 0 & ring[r].count[1 - ring[r].current] > 0 & held(r) = 0 ==>
   begin
-    ring[r].current := 1 - ring[r].current;
-    for s: sta_t do
-      shift_credit(entry[s][r]);
-      credited[s][r][0] := credited[s][r][1];
-      credited[s][r][1] := false;
-    endfor;
-    if rd.valid then
-      shift_credit(rd.entry[r]);
-    endif;
-    if wr.valid then
-      shift_credit(wr.entry[r]);
-    endif;
+    swap(r);
   end;
 end;
 
--- one clock of the ring-update pipeline
-rule "pipeline" rd.valid | wr.valid | fifo_count > 0 ==>
-var
-  s: sta_t;
+-- issue slots of the ring-update pipeline: none, a pending station, a close
+rule "pipeline, no issue" rd.valid | wr.valid ==>
 begin
-  if wr.valid then
-    write_stage();
-  endif;
+  advance();
+end;
 
-  -- without forwarding from its own write, the next stage keeps the entry it read
-  wr := rd;
-  if FORWARD_LEVEL = 1 & wr.valid then
-    for r: ring_t do
-      wr.entry[r] := entry[wr.sta][r];
-    endfor;
-  endif;
-
-  undefine rd;
-  rd.valid := false;
-  if fifo_count > 0 then
-    s := fifo[0];
-    for k: fifo_t do
-      if k < fifo_count - 1 then
-        fifo[k] := fifo[k + 1];
-      endif;
-    endfor;
-    fifo_count := fifo_count - 1;
-    undefine fifo[fifo_count];
+ruleset s: sta_t do
+  rule "pipeline, pending station" pending[s] & may_issue(s) ==>
+  begin
     pending[s] := false;
+    advance();
+    issue(s);
+  end;
+end;
 
-    rd.valid := true;
-    rd.sta := s;
-    rd.backlog := backlogged(s);
-    for r: ring_t do
-      rd.servable[r] := servable(s, r);
-      if FORWARD_LEVEL < 2 then
-        rd.entry[r] := entry[s][r];
-      endif;
-    endfor;
-  endif;
+ruleset s: sta_t; r: ring_t; charge: 0..CHARGE_MAX do
+  rule "pipeline, close"
+    entry[s][r].place = P_TAKEN & !closing_now(s, r) & may_issue(s) ==>
+  begin
+    advance();
+    issue(s);
+    rd.kind := JOB_CLOSE;
+    rd.ring := r;
+    rd.delta := -charge;
+  end;
+end;
+
+ruleset s: sta_t; r: ring_t; delta: delta_t do
+  rule "pipeline, correction" CORRECTION & delta != 0 & may_issue(s) ==>
+  begin
+    advance();
+    issue(s);
+    rd.kind := JOB_CORR;
+    rd.ring := r;
+    rd.delta := delta;
+  end;
 end;
 
 -- ----------------------------------------------------------------------------
@@ -383,8 +516,6 @@ startstate "reset" begin
     ring[r].count[0] := 0;
     ring[r].count[1] := 0;
   endfor;
-  undefine fifo;
-  fifo_count := 0;
   undefine rd;
   undefine wr;
   rd.valid := false;
@@ -421,22 +552,9 @@ begin
   return n;
 end;
 
-function in_fifo(s: sta_t): depth_t;
-var
-  n: depth_t;
-begin
-  n := 0;
-  for k: fifo_t do
-    if k < fifo_count & fifo[k] = s then
-      n := n + 1;
-    endif;
-  endfor;
-  return n;
-end;
-
 function idle(): boolean;
 begin
-  return !rd.valid & !wr.valid & fifo_count = 0;
+  return !rd.valid & !wr.valid & forall s: sta_t do !pending[s] endforall;
 end;
 
 invariant "at most one list per ring, matching its place"
@@ -477,10 +595,8 @@ invariant "no deficit update lost"
     endforall
   endforall;
 
-invariant "pending flag matches FIFO"
-  forall s: sta_t do
-    (pending[s] -> in_fifo(s) = 1) & (!pending[s] -> in_fifo(s) = 0)
-  endforall;
+invariant "two jobs of one station never overlap"
+  JOBS_APART -> !(rd.valid & wr.valid & rd.sta = wr.sta);
 
 invariant "settled when idle"
   idle() -> forall r: ring_t do
