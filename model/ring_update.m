@@ -25,7 +25,7 @@ const
   -- false: it is withdrawn only while another ring holds it taken
   LEAD_TIME_FAIL: true;
 
-  -- completion corrections of the deficit
+  -- one completion correction per take, at any time after it
   CORRECTION: false;
 
 type
@@ -83,6 +83,9 @@ var
 
   -- pending flags, popped in any order
   pending: array[sta_t] of boolean;
+
+  -- a taken batch whose completion correction has not yet issued
+  owed: array[sta_t] of array[ring_t] of boolean;
 
   -- pipeline: read, then decide and write
   rd: stage_rec;
@@ -428,6 +431,9 @@ ruleset r: ring_t; k: slot_t do
     assert entry[s][r].place = list_place(ring[r].current) "presented station not in the current list";
     unlink(r, ring[r].current, s);
     entry[s][r].place := P_TAKEN;
+    if CORRECTION then
+      owed[s][r] := true;
+    endif;
   end;
 end;
 
@@ -482,8 +488,9 @@ ruleset s: sta_t; r: ring_t; charge: 0..CHARGE_MAX do
 end;
 
 ruleset s: sta_t; r: ring_t; delta: delta_t do
-  rule "pipeline, correction" CORRECTION & delta != 0 & may_issue(s) ==>
+  rule "pipeline, correction" owed[s][r] & delta != 0 & may_issue(s) ==>
   begin
+    owed[s][r] := false;
     advance();
     issue(s);
     rd.kind := JOB_CORR;
@@ -505,6 +512,7 @@ startstate "reset" begin
       entry[s][r].deficit := 0;
       entry[s][r].credit := CR_OLD;
       ledger[s][r] := 0;
+      owed[s][r] := false;
       credited[s][r][0] := false;
       credited[s][r][1] := false;
     endfor;
