@@ -4,9 +4,21 @@ Protocol Models
 The BlockAck and retry protocol of a station-TID, the queue state pipeline of
 aud_buf and the ring-update pipeline of aud_atf are checked in Murphi with rumur
 before their RTL is written. Each model is built at the smallest size at which
-requests collide. ``make model`` builds the models into ``build/model/``, compiles the generated C with ``cc -O2
--mcx16`` and fails unless each one explores its whole state space with no
-error. The target runs outside CI.
+requests collide. ``make model`` builds the models into ``build/model/``,
+compiles the generated C with ``cc -O2 -mcx16`` and fails unless each one
+explores its whole state space with no error within the time limit. The target
+runs outside CI.
+
+The runner reads the environment variables below.
+
+====================  ========================  ==================================
+Variable              Default                   Use
+====================  ========================  ==================================
+``MODELS``            all three models          models to build and check
+``MODEL_BUILD``       ``build/model``           build folder
+``MODEL_THREADS``     every hardware thread     checker threads
+``MODEL_TIME_LIMIT``  300                       limit per model in seconds
+====================  ========================  ==================================
 
 1 BlockAck Protocol Model
 -------------------------
@@ -191,6 +203,8 @@ Enqueue sequence space    8
   and of the walk.
 - Freeing a run of blocks over several cycles. The model frees the run in the
   relink's write cycle.
+- Deficits, closes, takes and candidate withdrawal on the scheduler side,
+  which hold no state of the queue pipeline. The ring-update model holds them.
 
 3 Ring-Update Pipeline Model
 ----------------------------
@@ -199,13 +213,21 @@ Enqueue sequence space    8
 ~~~~~~~~~~~~
 
 ``model/ring_update.m`` is an event model of the ring-update pipeline of
-aud_atf on one ring. The pipeline rule is one clock of the pipeline. Every other
-rule is one event, and any number of events can fire between two pipeline
-clocks, so each event is tried at every point between the read and the write of
-a station. The tables are the station inputs, the ring entry of each station
-(place, deficit and credit round), the ring registers (current list, counts)
-and the two lists, held in order. A place is out, list 0, list 1 or taken, and
-the ring register names the current list.
+aud_atf on one ring. The pipeline rule is one issue slot of the pipeline. Every
+other rule is one event, and any number of events can fire between two issue
+slots, so each event is tried at every point between the read and the write of
+a job. The tables are the station inputs, the ring entry of each station
+(place, deficit and credit round), the ring registers (current list, counts),
+the two lists, held in order, and the pending flags. A place is out, list 0,
+list 1 or taken, and the ring register names the current list.
+
+A job is either the evaluation of a pending station or the close of a taken
+station. In each issue slot the write stage places the station it holds, the
+read stage moves up, and the read stage takes a new job or stays empty. The
+pending flags are popped in any order and a waiting close can issue in any
+slot, which covers the round-robin scan, the priority classes and the close
+FIFO of the RTL. No job is issued for the station of the job ahead of it, as
+two jobs of one station never overlap in the RTL.
 
 The events are listed below.
 
@@ -215,28 +237,44 @@ Event          Effect
 queue event    backlog, busy, head or withheld change of the station's AC
                queue, and a head change that leaves it as servable as before
 allow change   station commit, TWT period start or end, or radio mask change
+refresh        an evaluation with no change of input, which stands for the
+               background refresh, a front refill, and a close or correction
+               of the station on another ring
 take           a lane takes slot 0 or 1 of the current list, the station leaves
                the list and is taken
-close          the taken state is cleared, the deficit is charged 0 or 1
-swap           the current list is empty and the next is not, the lists swap
-               and the round advances
-pipeline       the write stage places the station it holds, the read stage
-               moves up, and the FIFO head is popped and read
+withdraw       a presented candidate fails its lead-time test, or another
+               radio takes its station-TID, and it leaves the list with its
+               deficit and credit round
+swap           the current list is empty, the next is not and no station is
+               taken, so the lists swap and the round advances
+pipeline       one issue slot, with a pending station, a close with charge 0
+               or 1, or no new job
 =============  ===============================================================
 
-Every event except take sets the station's pending flag. A flag that goes from
-clear to set pushes the station into the pending FIFO, and the pop clears the
-flag. The read stage samples the station's servability and its entry. The
-write stage leaves a taken station alone. Otherwise it clears the deficit when
-the backlog is gone, links a servable station that is out, and unlinks a station
-that is linked but no longer servable. A station is linked by its credit round
-as follows:
+Every event except take sets the station's pending flag, and the pop clears
+it. The read stage samples the station's backlog and servability. The write
+stage places the station by its entry as it stands in the write cycle, as
+follows:
+
+- a close applies its charge to the deficit and clears the taken state, and
+  the station is then placed as one that is out;
+- any other job leaves a taken station alone;
+- a servable station that is out is linked, and a linked station that is no
+  longer servable is unlinked;
+- a station evaluated without backlog loses a positive deficit, which is set
+  to zero, and keeps a negative one.
+
+A station is linked by its credit round as follows:
 
 - credited for an earlier round, it is first credited for the current round;
 - credited for the current round, it goes to the current list while its
   deficit is positive, and otherwise is credited for the next round and goes to
   the next list;
 - credited for the next round, it goes to the next list without credit.
+
+The write stage also swaps the lists at once after a close that leaves no
+station taken with the current list empty and the next list not, and after a
+link into the next list while both lists were empty.
 
 3.2 Properties
 ~~~~~~~~~~~~~~
@@ -249,19 +287,26 @@ Property                          Check
 One list                          a station appears at most once in the two lists
                                   of the ring, in the list its place names
 Counts                            each count register equals the length of its list
-Taken                             no taken station is in a list
+Taken                             no taken station is in a list, and the write stage
+                                  changes the place of a taken station only by its
+                                  own close
 Round                             a station in the current list is credited for the
                                   current round, one in the next list for the next
 Deficit                           the stored deficit equals a ledger that applies
-                                  each credit, charge and reset at its own event
+                                  each credit, charge, correction and reset at its
+                                  own event
 Credit                            a station is credited at most once per round
-Pending                           a station is in the FIFO exactly when its pending
-                                  flag is set
-Settled                           with the pipeline and the FIFO empty, every station
-                                  that is not taken is linked exactly when servable
+Swap                              no swap while a station is taken or the current
+                                  list holds one
+Jobs apart                        the read and write stages never hold one station
+Settled                           with the pipeline empty and no pending flag, every
+                                  station that is not taken is linked exactly when
+                                  servable
 Progress                          from every state the pipeline can drain and every
-                                  station settle
+                                  station settle, with no station taken
 ================================  ==================================================
+
+The checker also reports a deadlock, a state with no enabled rule.
 
 3.3 Size
 ~~~~~~~~
@@ -278,7 +323,6 @@ Quantum                   1
 Deficit                   -1 to 1
 Charge at close           0 or 1
 Pipeline stages           2
-Pending FIFO              2
 ========================  =======
 
 The two TIDs of the AC are folded into one queue state per station (empty,
@@ -286,18 +330,42 @@ ready, held). The ring sees only whether some TID is backlogged and whether one
 of them is ready, and the events change these freely, so a second TID adds no
 behaviour.
 
+The constants of the model select the variants below. The values given are
+those of ``make model``.
+
+==================  =======  ==========================================================
+Constant            Value    Effect
+==================  =======  ==========================================================
+``FORWARD_LEVEL``   2        writes forwarded into the write stage (rule 16)
+``JOBS_APART``      true     no job for the station of the job ahead
+``PLACE_BY_ROUND``  true     placement by credit round (rule 19)
+``LEAD_TIME_FAIL``  true     any presented candidate can be withdrawn, otherwise only
+                             one taken on another ring
+``CORRECTION``      false    completion corrections as jobs of their own
+``RING_COUNT``      1        rings of one AC on different radios
+==================  =======  ==========================================================
+
 3.4 What It Leaves Out
 ~~~~~~~~~~~~~~~~~~~~~~
 
-- A second ring. With two rings, and with the correction below, the run had
-  explored 2.4 million states with no error when it was stopped after four
-  minutes.
-- The completion correction. It writes the deficit between the read and the
-  write as a close does. With it the one-ring run had explored 1.6 million
-  states with no error when it was stopped after four minutes.
-- Staging of the presented candidates and their per-cycle check. The first two
-  stations of the current list are presented at once, and a lane may take a
-  presented station that is no longer servable, as after a failed open.
+- A second ring. A close or a correction of the station on another ring acts
+  on this ring as an evaluation, which the refresh event gives, and a take on
+  another radio acts here only through the withdrawal, which the model allows
+  for any presented candidate. With two rings and withdrawal by a peer take
+  only, the run had explored 14,180,000 states with no error, and held
+  3,133,968 more in its queue, when it was stopped after 1,500 s (section 4).
+- The completion correction. It changes only the deficit of the station on
+  its ring and never its list. With ``CORRECTION`` true a take owes one
+  correction of plus or minus 1, issued at any time after the take, and the
+  full run passes in 979 s (section 4), which is over the limit of ``make
+  model``.
+- Staging of the presented candidates and their per-cycle check, the records
+  of the front and of the next list's head, and the dead flag of a failed
+  candidate. The first two stations of the current list are presented at
+  once, a lane may take a presented station that is no longer servable, as
+  after a failed open, and a withdrawal leaves the list in one step. The RTL
+  writes a removed station's entry back from its front record, so the
+  agreement of that record with the entry RAM is left to the unit tests.
 - Writes to one entry in the same cycle. Events are serialised, and rule 17
   states how the RTL must merge them. A pop and an event of the same station in
   one cycle fall under the same rule.
@@ -318,15 +386,36 @@ ba_protocol   pass    3,141,346   31,369,874    72 s
 qstate_pipe   pass    1,507,248   3,045,320     87 s
 ============  ======  ==========  ============  ========
 
-The run that added the ring-update model gave the following results.
+The run below checked the ring-update model with the close in its own job.
+It used two checker threads (``MODEL_THREADS=2``) and a limit of 900 s on a
+machine loaded with other jobs. With two threads the BlockAck model needs
+more than the default limit.
 
 ============  ======  ==========  ============  ========
 Model         Result  States      Rules fired   Time
 ============  ======  ==========  ============  ========
-ba_protocol   pass    3,141,346   31,369,874    272 s
-qstate_pipe   pass    1,507,248   3,045,320     99 s
-ring_update   pass    1,262,295   13,205,222    139 s
+ba_protocol   pass    3,141,346   31,369,874    559 s
+qstate_pipe   pass    1,507,248   3,045,320     125 s
+ring_update   pass    558,904     6,356,622     111 s
 ============  ======  ==========  ============  ========
+
+The variants of the ring-update model in the following table were run with
+the same build, two threads and the constants named. The runs with
+corrections and with two rings exceed the limit of ``make model`` and were
+started by hand, the second with a limit of 1,500 s.
+
+==========================================  ====================================  ========
+Constants changed                           Result                                Time
+==========================================  ====================================  ========
+``FORWARD_LEVEL`` 0, ``JOBS_APART`` false   one-list property fails, 1,370        under 1 s
+                                            states
+``FORWARD_LEVEL`` 1, ``JOBS_APART`` false   taken property fails, 2,647 states    under 1 s
+``FORWARD_LEVEL`` 0                         taken property fails, 3,134 states    under 1 s
+``PLACE_BY_ROUND`` false                    credit property fails, 48,808 states  3 s
+``CORRECTION`` true                         pass, 8,224,648 states,               979 s
+                                            100,713,028 rules fired
+``RING_COUNT`` 2, ``LEAD_TIME_FAIL`` false  stopped, 14,180,000 states, no error  1,500 s
+==========================================  ====================================  ========
 
 5 Rules for the Specification
 -----------------------------
@@ -414,25 +503,32 @@ them.
 
 16. The write stage places a station by its entry as it stands in the write
     cycle. Every write to that entry since the read must be forwarded into it:
-    the write stage's own write for the operation ahead, a take and a close.
+    the write stage's own write for the job ahead, a take and a withdrawal.
     Without forwarding, a station evaluated twice in a row is left in a list
     with its place marked out (counterexample 6.4). Forwarding only the stage's
-    own write is not enough (counterexample 6.5). The constant
-    ``FORWARD_LEVEL`` selects the three cases.
-17. Writes to one entry in the same cycle must act as if the take or the close
-    came first and the write stage after it. A pop and an event of the same
-    station in one cycle leave the pending flag set, so the event is evaluated
-    again.
+    own write is not enough (counterexample 6.5). Keeping two jobs of one
+    station apart removes 6.4 but not the take of 6.5, which then falls
+    between the read and the write of one job. The constant ``FORWARD_LEVEL``
+    selects the three cases.
+17. Writes to one entry in the same cycle must act as if the take or the
+    withdrawal came first and the write stage after it. A pop and an event of
+    the same station in one cycle leave the pending flag set, so the event is
+    evaluated again.
 18. The place is stored as an absolute list (0 or 1) and the ring register names
     the current list. A swap then changes no entry, and a place read before a
     swap still names the list that holds the station.
-19. A station whose backlog is gone loses its deficit but keeps its credit
-    round. Placement by credit round alone then gives at most one credit per
-    round (counterexample 6.6). The constant ``PLACE_BY_ROUND`` selects placement
-    by deficit alone.
-20. A taken station is left alone by the write stage, and its close sets the
-    pending flag, so every link is made by the pipeline and the settled state
-    needs no other path.
+19. A station whose backlog is gone loses a positive deficit but keeps a
+    negative one and its credit round. Placement by credit round alone then
+    gives at most one credit per round (counterexample 6.6). The constant
+    ``PLACE_BY_ROUND`` selects placement by deficit alone.
+20. A taken station is left alone by every job but its own close. The close
+    is a job of its own, which applies the charge and places the station in
+    the same write, so every link is made by the pipeline and the settled
+    state needs no other path.
+21. The lists swap only while no station of the ring is taken, because a
+    closed station with credit left goes back to the current list. A close
+    that frees the last taken station swaps in its own write when the current
+    list is empty and the next is not.
 
 6 Counterexamples and Directed Tests
 ------------------------------------
@@ -508,8 +604,8 @@ slots in at most two blocks.
 6.4 Station Evaluated Twice Without Forwarding
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-With ``FORWARD_LEVEL`` 0 the ring-update model fails the one-list property after
-1,323 states. Station 1 becomes ready and allowed and is read as out. Its queue
+With ``FORWARD_LEVEL`` 0 and ``JOBS_APART`` false the ring-update model fails
+the one-list property after 1,370 states. Station 1 becomes ready and allowed and is read as out. Its queue
 then empties, so it is pending again, and it is read a second time before the
 first write lands. The first write links it into the current list with a credit.
 The second write, which is not servable and still holds the place out, writes
@@ -524,12 +620,15 @@ NO_STATION.
 6.5 Take Between the Read and the Write
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-With ``FORWARD_LEVEL`` 1 the model fails with an unlink of a station that is not
-in the list after 3,634 states. Station 1 is read twice as in 6.4, and the
+With ``FORWARD_LEVEL`` 1 and ``JOBS_APART`` false the model fails the taken
+property after 2,647 states. Station 1 is read twice as in 6.4, and the
 second read is refreshed by the first write, so it holds the place current list.
 A lane then takes station 1, which leaves the list. The second write, not
 servable, unlinks station 1 from a list that no longer holds it. In the RTL this
-unlink uses the stale neighbour links and cuts the list.
+unlink uses the stale neighbour links and cuts the list. With ``FORWARD_LEVEL``
+0 and ``JOBS_APART`` true the same failure comes after 3,134 states, from a
+take between the read and the write of the second of two jobs that follow
+each other without overlap.
 
 The directed test is as follows. Stimulus: station s alone in the current list
 of ring (r, a), two events for s in consecutive cycles that make it unservable,
@@ -541,9 +640,9 @@ its close s is placed again exactly once.
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 With ``PLACE_BY_ROUND`` false (placement by deficit alone) the model fails the
-credit property after 5,511 states. Station 1 with deficit 0 is credited for
+credit property after 48,808 states. Station 1 with deficit 0 is credited for
 the next round and linked into the next list. Its backlog goes, so it is
-unlinked and loses its deficit. The backlog returns before the lists swap, and
+unlinked and loses its positive deficit. The backlog returns before the lists swap, and
 the station, again at deficit 0, is credited a second time for the same round.
 
 The directed test is as follows. Stimulus: a station s with deficit at most 0
