@@ -692,6 +692,34 @@ async def stop_requesters(env, requesters):
                 f" the end of the run ({state}), last answered request at cycle {last}"
             await env.wait_cycles(100)
 
+
+async def event_traffic(env, cfgs, sleeper_traffic, awake, twt, cycles, monitors=()):
+    """Run the sleeper traffic beside mass sleep commits of the awake group, a
+    backlog feeder and requests on every ring, and return the requesters once
+    every request is answered."""
+    async def mass_commits():
+        asleep = False
+        while True:
+            await env.wait_cycles(6000)
+            asleep = not asleep
+            for sta in awake:
+                cfgs[sta] = await env.configure_station(sta, replace(cfgs[sta], sleep=asleep))
+
+    levels = {(sta, tid): 3 for sta in awake + twt[::8] for tid in (0, 4, 6)}
+    feeder = Feeder(env, levels, length=200, period=400).start()
+    tasks = [cocotb.start_soon(phase) for phase in (sleeper_traffic, mass_commits(), *monitors)]
+    requesters = [Requester(env, radio, (BK, BE, VI, VO), gap=20, delay=(10, 80)).start()
+                  for radio in range(N_RADIO)]
+    start = env.cycle
+    while env.cycle - start < cycles:
+        await env.wait_cycles(5000)
+    for task in tasks:
+        task.cancel()
+    await stop_requesters(env, requesters)
+    feeder.stop()
+    return requesters
+
+
 STRESS_TICK_DIV = 16
 STRESS_CYCLES   = 80000
 STRESS_RELEASE  = 1500000  # cycles for the sweep to release 40,000 expired frames
@@ -743,27 +771,8 @@ async def event_stress(dut):
             index += 1
             await Timer(CLOCK_NS, unit="ns")
 
-    async def mass_commits():
-        asleep = False
-        while True:
-            await env.wait_cycles(6000)
-            asleep = not asleep
-            for sta in STRESS_AWAKE:
-                cfgs[sta] = await env.configure_station(sta, replace(cfgs[sta], sleep=asleep))
-
-    awake_levels = {(sta, tid): 3 for sta in STRESS_AWAKE + STRESS_TWT[::8]
-                    for tid in (0, 4, 6)}
-    feeder = Feeder(env, awake_levels, length=200, period=400).start()
-    tasks = [cocotb.start_soon(sleeper_traffic()), cocotb.start_soon(mass_commits())]
-    requesters = [Requester(env, radio, (BK, BE, VI, VO), gap=20, delay=(10, 80)).start()
-                  for radio in range(N_RADIO)]
-    start = env.cycle
-    while env.cycle - start < STRESS_CYCLES:
-        await env.wait_cycles(5000)
-    for task in tasks:
-        task.cancel()
-    await stop_requesters(env, requesters)
-    feeder.stop()
+    requesters = await event_traffic(env, cfgs, sleeper_traffic(), STRESS_AWAKE, STRESS_TWT,
+                                     STRESS_CYCLES)
 
     # Quiescence: data frames of the sleepers expire, management frames stay
     sleeper_data = [frame for frame in env.model.frames.values()
@@ -843,14 +852,6 @@ async def event_stress_toggle(dut):
             env.send(chosen, AC_TIDS[BK][index % 2], 100)
             await Timer(CLOCK_NS, unit="ns")
 
-    async def mass_commits():
-        asleep = False
-        while True:
-            await env.wait_cycles(6000)
-            asleep = not asleep
-            for sta in TOGGLE_AWAKE:
-                cfgs[sta] = await env.configure_station(sta, replace(cfgs[sta], sleep=asleep))
-
     async def tim_clears():
         """Count TIM bits of radio 0 seen set and later clear, one word per read."""
         seen, cleared, word = [0] * 16, 0, 0
@@ -863,20 +864,8 @@ async def event_stress_toggle(dut):
             await env.wait_cycles(200)
 
     counts = Counter()
-    awake_levels = {(sta, tid): 3 for sta in TOGGLE_AWAKE + TOGGLE_TWT[::8]
-                    for tid in (0, 4, 6)}
-    feeder = Feeder(env, awake_levels, length=200, period=400).start()
-    tasks = [cocotb.start_soon(sleeper_traffic()), cocotb.start_soon(mass_commits()),
-             cocotb.start_soon(tim_clears())]
-    requesters = [Requester(env, radio, (BK, BE, VI, VO), gap=20, delay=(10, 80)).start()
-                  for radio in range(N_RADIO)]
-    start = env.cycle
-    while env.cycle - start < TOGGLE_CYCLES:
-        await env.wait_cycles(5000)
-    for task in tasks:
-        task.cancel()
-    await stop_requesters(env, requesters)
-    feeder.stop()
+    requesters = await event_traffic(env, cfgs, sleeper_traffic(), TOGGLE_AWAKE, TOGGLE_TWT,
+                                     TOGGLE_CYCLES, monitors=(tim_clears(),))
 
     # Quiescence: every data frame of the sleepers expires, so their TIM bits clear
     sleeper_data = [frame for frame in env.model.frames.values()
