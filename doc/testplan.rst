@@ -178,7 +178,7 @@ Fairness (7.3)                 ``atf_fairness``, ``top_plan_cases_fairness``,
                                ``top_target_fairness``,
                                ``top_sched_out_at_close``
 Candidate order (7.4)          ``top_plan_cases`` (``shared_stage_*``),
-                               ``top_target_batch``
+                               ``top_target_batch``, ``top_stress_held_walk``
 Station commits (8.1)          ``csr_regs``                                    ``c_commit_race``
                                (``test_ac_and_station_commits``),
                                ``top_registers`` (``commit_mid_batch``)
@@ -257,6 +257,7 @@ Enqueue close to the relink of a drained queue  ``top_plan_cases``
 Completion 20,000 cycles ahead of its record    ``bat_unit`` (``record_held_back``),
                                                 ``bat_mutants``
                                                 (``record_trails_completion``)
+Failed completion behind a walk held by egress  ``top_stress_held_walk``
 Two lanes skipping marked heads close together  ``agg_unit``
                                                 (``test_sweep_skip_pair``)
 Forced sweep visit whose open is refused        ``agg_unit``

@@ -228,6 +228,8 @@ TESTS += [
              plusargs=("+stress=cases",)),
     top_test("top_stress_directed", "test_top_stress", seed=91, timeout=900,
              plusargs=("+stress=directed",)),
+    top_test("top_stress_held_walk", "test_top_stress", seed=92, timeout=900,
+             plusargs=("+stress=held_walk",)),
 ]
 
 # Soak seeds, listed only for make soak

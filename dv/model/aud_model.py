@@ -180,7 +180,7 @@ QUEUED, RETRY, INFLIGHT, RELEASING, RETURNED = "queued", "retry", "inflight", "r
 class Frame:
     __slots__ = ("desc", "cycle", "state", "tentative", "may_admit", "admitted", "expect", "sn",
                  "failures", "send_key", "counted_lo", "counted_hi", "status", "deleted",
-                 "returned_cycle", "judged", "passed")
+                 "returned_cycle", "judged", "passed", "walk")
 
     def __init__(self, desc, cycle):
         self.desc = desc
@@ -200,6 +200,7 @@ class Frame:
         self.returned_cycle = None
         self.judged = False      # admission decided by the model
         self.passed = False      # passed over by a batch while admission was open
+        self.walk = None         # completion walk that owes this frame's record
 
     @property
     def key(self):
@@ -214,9 +215,41 @@ class Frame:
                 f" {self.state} sn {self.sn}")
 
 
+class Walk:
+    """Records one completion walk still owes, and the walks that were owing at its completion.
+
+    Walks run one at a time and wait for the egress port, so a walk that
+    releases nothing can still end long after its completion, behind walks
+    whose records are held by egress backpressure.
+    """
+    __slots__ = ("before", "pending", "done", "floor")
+
+    def __init__(self, before):
+        self.before = before
+        self.pending = 0
+        self.done = None
+        self.floor = -FOREVER
+
+    def earlier_end(self):
+        """Cycle of the last record of the earlier walks, FOREVER while one still owes some."""
+        waiting = []
+        for walk in self.before:
+            if walk.done is None:
+                waiting.append(walk)
+            else:
+                self.floor = max(self.floor, walk.done)
+        self.before = waiting
+        return FOREVER if waiting else self.floor
+
+    def finish(self, cycle):
+        self.done = cycle
+        self.earlier_end()
+
+
 class Queue:
     def __init__(self, key):
         self.key = key
+        self.walk = None
         self.fresh = deque()
         self.retries = []
         self.inflight = None
@@ -333,6 +366,7 @@ class Model:
         self.bars_optional = []
         self.bars_seen = []          # (radio, sta, tid, ssn, cycle)
         self.open_completions = deque()  # (batch, failed, cycle) before their walk
+        self.owing_walks = []        # walks with records still to leave the egress port
         self.irq_must = 0
         self.irq_may = 0
         self.parked = []
@@ -663,6 +697,13 @@ class Model:
         # Retire the frame
         queue = self.queue(*frame.key)
         self._unlink(frame)
+        walk = frame.walk
+        if walk is not None:
+            frame.walk = None
+            walk.pending -= 1
+            if not walk.pending:
+                walk.finish(cycle)
+                self.owing_walks.remove(walk)
         if immediate:
             frame.may_admit = False
             frame.admitted = False
@@ -1113,6 +1154,12 @@ class Model:
             if queue.busy_until + WALK_PER_FRAME * backlog >= first or \
                     any(frame.state == RELEASING for frame in batch.frames):
                 found.discard((sta, tid))
+                continue
+
+            # Its walk can end no earlier than those owing records at its completion
+            walk_slack = BUSY_SLACK + WALK_PER_FRAME * len(batch.frames)
+            if queue.walk is not None and queue.walk.earlier_end() + walk_slack >= first:
+                found.discard((sta, tid))
         return found
 
     def _taken_reader(self):
@@ -1288,6 +1335,16 @@ class Model:
             queue.retries.remove(frame)
             frame.state = RELEASING
             self._recount(frame)
+        walk = Walk(list(self.owing_walks))
+        for frame in batch.frames:
+            if frame.state == RELEASING:
+                frame.walk = walk
+                walk.pending += 1
+        if walk.pending:
+            self.owing_walks.append(walk)
+        else:
+            walk.finish(cycle)
+        queue.walk = walk
         if limited:
             entry = (batch.radio, batch.sta, batch.tid, queue.window_start())
             if certain and not unsure:

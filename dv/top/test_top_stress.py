@@ -524,3 +524,70 @@ async def retry_limit_raised_after_repeat_failure(dut):
         ("BlockAckReq requests", [entry[3] for entry in env.model.bars_seen]),
     ])
     await env.check_quiescent()
+
+
+# Failed completion behind a walk held by egress
+HELD_FRAMES = 300
+HELD_WAIT   = 30000
+HELD_GAP    = 200
+
+
+@stress_test("held_walk")
+async def failed_completion_behind_held_walk(dut):
+    """A failed completion on radio 1 waits behind a walk whose records cannot leave.
+
+    Station 2 gets a batch of 300 frames on radio 0 and station 3 one frame on
+    radio 1. The egress port is stalled, radio 0 acknowledges every frame and
+    radio 1 loses its frame. Radio 1 then asks every 200 cycles. Until the
+    records of radio 0 leave, the walk of radio 1 may not have run, so
+    station 3 need not be servable and NO_STATION is a valid answer. The
+    model used to take the retry as servable soon after the completion, as in
+    stress seed 1.
+    """
+    env = await start_env(dut, watchdog_cycles=400000)
+    for sta, radios in ((2, 0b001), (3, 0b010)):
+        await env.configure_station(sta, StationConfig(enable=True, radios=radios,
+                                                       max_bytes=1 << 20, max_mpdus=1024,
+                                                       win=(2,) * 8))
+        await env.set_rates(sta, 20000)
+    for _ in range(HELD_FRAMES):
+        env.send(2, 0, 100)
+    env.send(3, 0, 100)
+    await env.ingress_idle()
+    await env.cycles(80)
+
+    _, _, held = await env.radios[0].request_batch(BE, 60000)
+    _, _, lost = await env.radios[1].request_batch(BE, 60000)
+    env.backpressure(egress=1.0)
+    env.radios[0].complete(held, lost=set())
+    await env.radios[0].ba.wait()
+    await env.cycles(200)
+    env.radios[1].complete(lost, lost=set(lost.sns))
+    await env.radios[1].ba.wait()
+    completed = env.cycle
+
+    # NO_STATION answers are judged as they come
+    answers = Counter()
+    batch = None
+    while batch is None and env.cycle - completed < HELD_WAIT:
+        await env.cycles(HELD_GAP)
+        _, beats, batch = await env.radios[1].request(BE, 60000)
+        answers["batch" if batch else f"reason {beats[0][0] >> 15 & 7}"] += 1
+    env.model._judge_no_station(final=True)
+    if batch is not None:
+        env.radios[1].complete(batch, lost=set())
+    env.report("failed completion behind a held walk", [
+        ("MPDUs in the held batch", len(held.frames)),
+        ("requests on radio 1 after the failed completion", dict(answers)),
+        ("last request after the completion", f"{env.cycle - completed} cycles"),
+        ("completions accepted on radios 0 and 1", (env.radios[0].taken(held.ba_index),
+                                                    env.radios[1].taken(lost.ba_index))),
+        ("records out before the egress port is released", env.model.returned),
+    ])
+
+    env.backpressure()
+    for radio in env.radios[:2]:
+        radio.configure(acs=(BE,), txop=(60000, 60000), loss=0.0)
+        radio.start()
+    await env.drain(limit=200000)
+    await env.check_quiescent()
