@@ -193,7 +193,8 @@ Rate update (8.5)              ``rcp_unit`` (``rate_updates``),                `
 Delete (8.6)                   ``top_corners``                                 ``c_status_flushed``,
                                (``delete_queued_and_in_flight``),              ``c_delete_busy``
                                ``bat_unit`` (``delete_in_flight``),
-                               ``ing_unit`` (``delete_drain``)
+                               ``ing_unit`` (``delete_drain``),
+                               ``top_stress_delete_traffic``
 Reciprocal (9.1)               ``rcp_recip_exhaustive``
 Airtime estimate (9.2)         ``rcp_unit`` (``airtime_accuracy``),
                                ``top_target_airtime``
@@ -247,6 +248,7 @@ Station commit racing a batch open              ``top_registers``               
                                                 (``commit_mid_batch``)
 Delete with frames queued and in flight         ``top_corners``                         ``c_delete_busy``
                                                 (``delete_queued_and_in_flight``)
+Delete while the host sends to the station      ``top_stress_delete_traffic``
 APB access in the first cycle after reset       ``top_reset`` (``access_first_cycle``)  ``c_apb_first_cycle``
 Repeated completion after 255 empty batches     ``top_plan_cases``
                                                 (``cx_repeat_after_empty_batches``)

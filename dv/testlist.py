@@ -230,6 +230,8 @@ TESTS += [
              plusargs=("+stress=directed",)),
     top_test("top_stress_held_walk", "test_top_stress", seed=92, timeout=900,
              plusargs=("+stress=held_walk",)),
+    top_test("top_stress_delete_traffic", "test_top_stress", seed=93, timeout=900,
+             plusargs=("+stress=delete_traffic",)),
 ]
 
 # Soak seeds, listed only for make soak

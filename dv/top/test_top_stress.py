@@ -591,3 +591,71 @@ async def failed_completion_behind_held_walk(dut):
         radio.start()
     await env.drain(limit=200000)
     await env.check_quiescent()
+
+
+# Delete under traffic to the deleted station
+DELETE_STATION = 5
+DELETE_OTHERS  = (6, 7)
+DELETE_WARMUP  = 5000
+DELETE_LIMIT   = 100000
+
+
+@stress_test("delete_traffic")
+async def delete_under_traffic(dut):
+    """A delete ends while the host keeps sending to the station through a slow egress port.
+
+    Station 5 sleeps with 64 frames queued, and stations 6 and 7 are served
+    on radio 0. One descriptor is sent every cycle, one in sixteen of them to
+    station 5, and the egress port stalls nine cycles in ten on average.
+    Descriptors to station 5 after the delete are INVALID, so none of them is
+    left to flush, and the delete must end while they still come.
+    """
+    env = await start_env(dut, watchdog_cycles=600000)
+    rng = env.rng
+    await env.configure_station(DELETE_STATION, StationConfig(
+        enable=True, radios=0b001, sleep=True, max_bytes=1 << 20, max_mpdus=64))
+    for sta in DELETE_OTHERS:
+        await env.configure_station(sta, StationConfig(enable=True, radios=0b001,
+                                                       max_bytes=1 << 20, max_mpdus=64))
+        await env.set_rates(sta, 20000)
+    for _ in range(64):
+        env.send(DELETE_STATION, 0, 100)
+    await env.ingress_idle()
+
+    running = True
+
+    async def traffic():
+        while running:
+            sta = DELETE_STATION if rng.random() < 1 / 16 else rng.choice(DELETE_OTHERS)
+            env.send(sta, 0, 100)
+            await env.cycles(1)
+
+    env.radios[0].configure(acs=(BE,), txop=(60000, 60000), loss=0.1)
+    env.radios[0].start()
+    env.backpressure(egress=0.9)
+    task = cocotb.start_soon(traffic())
+    await env.wait_cycles(DELETE_WARMUP)
+
+    await env.delete_station(DELETE_STATION)
+    start = env.cycle
+    returned = env.model.returned
+    finished = True
+    try:
+        await env.wait_delete(DELETE_STATION, limit=DELETE_LIMIT)
+    except AssertionError:
+        finished = False
+    busy = env.cycle - start
+    env.report("delete under traffic to the station", [
+        ("delete busy", f"{busy} cycles{'' if finished else ', not finished'}"),
+        ("records out meanwhile", env.model.returned - returned),
+    ])
+
+    running = False
+    await task
+    env.backpressure()
+    if not finished:
+        await env.wait_delete(DELETE_STATION, limit=DELETE_LIMIT)
+    await env.drain(limit=400000)
+    await env.check_quiescent()
+    assert finished, f"delete of station {DELETE_STATION} still busy {DELETE_LIMIT} cycles" \
+                     f" into traffic to it"
