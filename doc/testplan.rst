@@ -181,7 +181,7 @@ Fairness (7.3)                 ``atf_fairness``, ``top_plan_cases_fairness``,
                                ``top_sched_out_at_close``,
                                ``top_fair_deploy_paced``
 Candidate order (7.4)          ``top_plan_cases`` (``shared_stage_*``),
-                               ``top_target_batch``
+                               ``top_target_batch``, ``top_stress_held_walk``
 Station commits (8.1)          ``csr_regs``                                    ``c_commit_race``
                                (``test_ac_and_station_commits``),
                                ``top_registers`` (``commit_mid_batch``)
@@ -196,7 +196,8 @@ Rate update (8.5)              ``rcp_unit`` (``rate_updates``),                `
 Delete (8.6)                   ``top_corners``                                 ``c_status_flushed``,
                                (``delete_queued_and_in_flight``),              ``c_delete_busy``
                                ``bat_unit`` (``delete_in_flight``),
-                               ``ing_unit`` (``delete_drain``)
+                               ``ing_unit`` (``delete_drain``),
+                               ``top_stress_delete_traffic``
 Reciprocal (9.1)               ``rcp_recip_exhaustive``
 Airtime estimate (9.2)         ``rcp_unit`` (``airtime_accuracy``),
                                ``top_target_airtime``
@@ -250,6 +251,7 @@ Station commit racing a batch open              ``top_registers``               
                                                 (``commit_mid_batch``)
 Delete with frames queued and in flight         ``top_corners``                         ``c_delete_busy``
                                                 (``delete_queued_and_in_flight``)
+Delete while the host sends to the station      ``top_stress_delete_traffic``
 APB access in the first cycle after reset       ``top_reset`` (``access_first_cycle``)  ``c_apb_first_cycle``
 Repeated completion after 255 empty batches     ``top_plan_cases``
                                                 (``cx_repeat_after_empty_batches``)
@@ -260,6 +262,7 @@ Enqueue close to the relink of a drained queue  ``top_plan_cases``
 Completion 20,000 cycles ahead of its record    ``bat_unit`` (``record_held_back``),
                                                 ``bat_mutants``
                                                 (``record_trails_completion``)
+Failed completion behind a walk held by egress  ``top_stress_held_walk``
 Two lanes skipping marked heads close together  ``agg_unit``
                                                 (``test_sweep_skip_pair``)
 Forced sweep visit whose open is refused        ``agg_unit``

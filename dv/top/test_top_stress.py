@@ -524,3 +524,138 @@ async def retry_limit_raised_after_repeat_failure(dut):
         ("BlockAckReq requests", [entry[3] for entry in env.model.bars_seen]),
     ])
     await env.check_quiescent()
+
+
+# Failed completion behind a walk held by egress
+HELD_FRAMES = 300
+HELD_WAIT   = 30000
+HELD_GAP    = 200
+
+
+@stress_test("held_walk")
+async def failed_completion_behind_held_walk(dut):
+    """A failed completion on radio 1 waits behind a walk whose records cannot leave.
+
+    Station 2 gets a batch of 300 frames on radio 0 and station 3 one frame on
+    radio 1. The egress port is stalled, radio 0 acknowledges every frame and
+    radio 1 loses its frame. Radio 1 then asks every 200 cycles. Until the
+    records of radio 0 leave, the walk of radio 1 may not have run, so
+    station 3 need not be servable and NO_STATION is a valid answer. The
+    model used to take the retry as servable soon after the completion, as in
+    stress seed 1.
+    """
+    env = await start_env(dut, watchdog_cycles=400000)
+    for sta, radios in ((2, 0b001), (3, 0b010)):
+        await env.configure_station(sta, StationConfig(enable=True, radios=radios,
+                                                       max_bytes=1 << 20, max_mpdus=1024,
+                                                       win=(2,) * 8))
+        await env.set_rates(sta, 20000)
+    for _ in range(HELD_FRAMES):
+        env.send(2, 0, 100)
+    env.send(3, 0, 100)
+    await env.ingress_idle()
+    await env.cycles(80)
+
+    _, _, held = await env.radios[0].request_batch(BE, 60000)
+    _, _, lost = await env.radios[1].request_batch(BE, 60000)
+    env.backpressure(egress=1.0)
+    env.radios[0].complete(held, lost=set())
+    await env.radios[0].ba.wait()
+    await env.cycles(200)
+    env.radios[1].complete(lost, lost=set(lost.sns))
+    await env.radios[1].ba.wait()
+    completed = env.cycle
+
+    # NO_STATION answers are judged as they come
+    answers = Counter()
+    batch = None
+    while batch is None and env.cycle - completed < HELD_WAIT:
+        await env.cycles(HELD_GAP)
+        _, beats, batch = await env.radios[1].request(BE, 60000)
+        answers["batch" if batch else f"reason {beats[0][0] >> 15 & 7}"] += 1
+    env.model._judge_no_station(final=True)
+    if batch is not None:
+        env.radios[1].complete(batch, lost=set())
+    env.report("failed completion behind a held walk", [
+        ("MPDUs in the held batch", len(held.frames)),
+        ("requests on radio 1 after the failed completion", dict(answers)),
+        ("last request after the completion", f"{env.cycle - completed} cycles"),
+        ("completions accepted on radios 0 and 1", (env.radios[0].taken(held.ba_index),
+                                                    env.radios[1].taken(lost.ba_index))),
+        ("records out before the egress port is released", env.model.returned),
+    ])
+
+    env.backpressure()
+    for radio in env.radios[:2]:
+        radio.configure(acs=(BE,), txop=(60000, 60000), loss=0.0)
+        radio.start()
+    await env.drain(limit=200000)
+    await env.check_quiescent()
+
+
+# Delete under traffic to the deleted station
+DELETE_STATION = 5
+DELETE_OTHERS  = (6, 7)
+DELETE_WARMUP  = 5000
+DELETE_LIMIT   = 100000
+
+
+@stress_test("delete_traffic")
+async def delete_under_traffic(dut):
+    """A delete ends while the host keeps sending to the station through a slow egress port.
+
+    Station 5 sleeps with 64 frames queued, and stations 6 and 7 are served
+    on radio 0. One descriptor is sent every cycle, one in sixteen of them to
+    station 5, and the egress port stalls nine cycles in ten on average.
+    Descriptors to station 5 after the delete are INVALID, so none of them is
+    left to flush, and the delete must end while they still come.
+    """
+    env = await start_env(dut, watchdog_cycles=600000)
+    rng = env.rng
+    await env.configure_station(DELETE_STATION, StationConfig(
+        enable=True, radios=0b001, sleep=True, max_bytes=1 << 20, max_mpdus=64))
+    for sta in DELETE_OTHERS:
+        await env.configure_station(sta, StationConfig(enable=True, radios=0b001,
+                                                       max_bytes=1 << 20, max_mpdus=64))
+        await env.set_rates(sta, 20000)
+    for _ in range(64):
+        env.send(DELETE_STATION, 0, 100)
+    await env.ingress_idle()
+
+    running = True
+
+    async def traffic():
+        while running:
+            sta = DELETE_STATION if rng.random() < 1 / 16 else rng.choice(DELETE_OTHERS)
+            env.send(sta, 0, 100)
+            await env.cycles(1)
+
+    env.radios[0].configure(acs=(BE,), txop=(60000, 60000), loss=0.1)
+    env.radios[0].start()
+    env.backpressure(egress=0.9)
+    task = cocotb.start_soon(traffic())
+    await env.wait_cycles(DELETE_WARMUP)
+
+    await env.delete_station(DELETE_STATION)
+    start = env.cycle
+    returned = env.model.returned
+    finished = True
+    try:
+        await env.wait_delete(DELETE_STATION, limit=DELETE_LIMIT)
+    except AssertionError:
+        finished = False
+    busy = env.cycle - start
+    env.report("delete under traffic to the station", [
+        ("delete busy", f"{busy} cycles{'' if finished else ', not finished'}"),
+        ("records out meanwhile", env.model.returned - returned),
+    ])
+
+    running = False
+    await task
+    env.backpressure()
+    if not finished:
+        await env.wait_delete(DELETE_STATION, limit=DELETE_LIMIT)
+    await env.drain(limit=400000)
+    await env.check_quiescent()
+    assert finished, f"delete of station {DELETE_STATION} still busy {DELETE_LIMIT} cycles" \
+                     f" into traffic to it"
