@@ -36,10 +36,11 @@ SYNTH_UNITS  := aud_ing aud_buf aud_rcp aud_atf aud_agg aud_bat aud_csr
 SYNTH_KEEP   ?= $(if $(filter 1,$(SYNTH_HIER)),$(if $(filter aud_top,$(SYNTH_TOP)),$(foreach \
 	unit,$(SYNTH_UNITS),$(if $(wildcard rtl/$(unit).sv),$(unit)))))
 SYNTH_STAGES ?=
+SYNTH_SCRIPT := $(TOOLS_DIR)/synth.tcl
 SYNTH_CMD     = test -n "$(FLOW_HOME)" && mkdir -p $(SYNTH_DIR) && \
 	{ SYNTH_THREADS=$(JOBS) SYNTH_KEEP="$(SYNTH_KEEP)" SYNTH_EFFORT=$(SYNTH_EFFORT) \
 	SYNTH_STAGES=$(SYNTH_STAGES) \
-	$(GATESYN) $(TOOLS_DIR)/synth.tcl $(SYNTH_DIR) $(SYNTH_TOP) rtl/$(SYNTH_TOP).f \
+	$(GATESYN) $(SYNTH_SCRIPT) $(SYNTH_DIR) $(SYNTH_TOP) rtl/$(SYNTH_TOP).f \
 	syn/aud_top.sdc $(PLATFORM_DIR) > $(SYNTH_DIR)/synth.log 2>&1 || \
 	{ grep -h ERROR $(SYNTH_DIR)/synth.log; exit 1; }; }
 
@@ -86,14 +87,30 @@ EQUIV_CMD       = $(TOOLS_DIR)/equiv $(LAYOUT_UNIT) $(LAYOUT_RESULTS)/6_final.v 
 # Gate-level simulation
 # ============================================================================
 
-# Four-state run from unknown values with the PDK cell models and no timing.
-# The simulator exits non-zero on an error, and the pass line is required so
-# that a run cut short does not pass.
+# Four-state runs from unknown values with the PDK cell models and no timing.
+# Each check prints one PASS or FAIL line with its time. The X check needs
+# the pass line as well as a zero exit, so that a run cut short fails.
 CELL_MODELS   = $(sort $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v)) \
 	$(PLATFORM_DIR)/verilog/stdcell/empty.v
-GATE_SIM_CMD  = test -n "$(FLOW_HOME)" && \
+GATE_VERDICT  = printf '%s  %-32s %7.1f s  %s\n'
+
+GATE_X_CMD    = start=$$(date +%s); test -n "$(FLOW_HOME)" && \
 	$(POPPY) sim -nospecify $(addprefix +define+,$(GATE_SIZE)) $(CELL_MODELS) $(MACRO_MODELS) \
 	  rtl/aud_pkg.sv $(GATE_NETLIST) $(GATE_TB) --top $(basename $(notdir $(GATE_TB))) \
-	  --seed 1 > $(GATE_DIR)/sim.log 2>&1; status=$$?; \
-	grep -E '^(ERROR|FATAL)|checked control|PASS' $(GATE_DIR)/sim.log; \
-	test $$status -eq 0 && grep -q '^PASS' $(GATE_DIR)/sim.log
+	  --seed 1 > $(GATE_DIR)/sim.log 2>&1 && grep -q '^PASS' $(GATE_DIR)/sim.log; \
+	result=$$?; elapsed=$$(( $$(date +%s) - start )); \
+	if [ $$result -eq 0 ]; then \
+	  $(GATE_VERDICT) PASS gate_x_check $$elapsed "control outputs known after reset"; \
+	else \
+	  $(GATE_VERDICT) FAIL gate_x_check $$elapsed "see $(GATE_DIR)/sim.log"; \
+	  grep -E '^(ERROR|FATAL)' $(GATE_DIR)/sim.log | head -5; false; \
+	fi
+
+# top_smoke through the cocotb driver, which fails the run on a failed test
+# or on none at all
+GATE_TOP_CMD  = { $(SIM_DRIVER) build --dir $(GATE_TOP_DIR) --top tb_aud_top --netlist -f $(GATE_TOP_F) \
+	  $(addprefix --source ,$(CELL_MODELS) $(MACRO_MODELS) $(FULL_NETLIST)) || \
+	  { $(GATE_VERDICT) FAIL gate_top_smoke 0 "build failed, see $(GATE_TOP_DIR)/build.log"; \
+	  false; }; } && \
+	$(SIM_DRIVER) run --dir $(GATE_TOP_DIR) --modules $(GATE_TOP_MOD) \
+	  --results $(GATE_TOP_DIR)/results.xml --log $(GATE_TOP_DIR)/sim.log --check gate_top_smoke
