@@ -129,16 +129,39 @@ pnr-%: $(PNR_LEFS)/views.done
 	$(LAYOUT_CMD)
 	$(EQUIV_CMD)
 
-# Smoke test of the whole block as synthesized at the layout size
+# ============================================================================
+# Gate-level smoke tests
+# ============================================================================
+
+# The X check runs its own small testbench on the netlist at the layout size.
+# top_smoke runs the cocotb testbench on the full-size netlist of make synth,
+# because the testbench packs the records at full size. Each netlist is
+# synthesized again only when it is missing or older than its inputs.
+SYNTH_INPUTS := $(shell cat rtl/aud_top.f) rtl/aud_top.f syn/aud_top.sdc $(SYNTH_SCRIPT)
+
 GATE_DIR     := $(BUILD)/gate
 GATE_SIZE    := $(PNR_SIZE)
 GATE_NETLIST := $(GATE_DIR)/synth/aud_top.v
 GATE_TB      := dv/gate/tb_gate_smoke.sv
 
-gate:
+FULL_NETLIST := $(BUILD)/synth/aud_top.v
+GATE_TOP_DIR := $(GATE_DIR)/top
+GATE_TOP_F   := dv/gate/tb_aud_top_gate.f
+GATE_TOP_MOD := top.test_top_smoke
+
+$(GATE_NETLIST): $(SYNTH_INPUTS)
 	$(MAKE) --no-print-directory synth SYNTH_TOP=aud_top SYNTH_DIR=$(GATE_DIR)/synth \
-	  SYNTH_DEFINES="$(PNR_SIZE)"
-	$(GATE_SIM_CMD)
+	  SYNTH_DEFINES="$(GATE_SIZE)"
+
+$(FULL_NETLIST): $(SYNTH_INPUTS)
+	$(MAKE) --no-print-directory synth SYNTH_TOP=aud_top SYNTH_DIR=$(BUILD)/synth SYNTH_DEFINES=
+
+# Both checks run even when the first fails
+gate: $(GATE_NETLIST) $(FULL_NETLIST)
+	@status=0; \
+	$(GATE_X_CMD) || status=1; \
+	$(GATE_TOP_CMD) || status=1; \
+	exit $$status
 
 # ============================================================================
 # Protocol models and mutants

@@ -1,0 +1,2 @@
+rtl/aud_pkg.sv
+dv/top/tb_aud_top.sv
