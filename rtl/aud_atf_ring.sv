@@ -198,6 +198,21 @@ module aud_atf_ring
     endcase
   endfunction
 
+  // Lead-time test of a front record: its TWT period counts as ended, or its
+  // head frame will have expired
+  function automatic logic lead_fail(input head_t head, input logic twt_on,
+                                     input logic [US_W-1:0] end_lead,
+                                     input logic [US_W-1:0] now_us,
+                                     input logic [TS_W-1:0] tu_lead,
+                                     input logic [LIFE_W-1:0] lifetime);
+    logic [US_W-1:0] past_end;
+    logic [TS_W-1:0] age;
+    past_end = now_us - end_lead;
+    age      = tu_lead - head.ts;
+    return (twt_on && !past_end[US_W-1]) ||
+        (!head.lossless && lifetime != '0 && age > TS_W'(lifetime));
+  endfunction
+
   // Removal at a front position needs the station after it
   function automatic logic removable(input logic pos, input logic [STAN_W-1:0] count,
                                      input logic [KNOWN_W-1:0] known);
@@ -476,34 +491,24 @@ module aud_atf_ring
   // places it again.
   always_comb begin
     for (int j = 0; j < 2; j++) begin
-      logic [US_W-1:0]  past_end;
-      logic [TS_W-1:0]  age;
       logic [STA_W-1:0] sta;
       logic             taken_elsewhere;
-      past_end = i_now_us - front_r[j].end_lead;
-      age      = i_tu_lead - front_r[j].head.ts;
-      sta      = j == 0 ? head_r[cur_r] : second_r;
+      sta = j == 0 ? head_r[cur_r] : second_r;
       taken_elsewhere = 1'b0;
       for (int q = 0; q < N_RADIO; q++) begin
         if (i_peer_valid[q] && i_peer_sta[q] == sta && i_peer_tid[q] == front_r[j].tid) begin
           taken_elsewhere = 1'b1;
         end
       end
-      fail[j] = loaded_r[j] && ((front_r[j].twt_on && !past_end[US_W-1]) ||
-          (!front_r[j].head.lossless && i_lifetime != '0 && age > TS_W'(i_lifetime)) ||
-          taken_elsewhere);
+      fail[j] = loaded_r[j] &&
+          (lead_fail(front_r[j].head, front_r[j].twt_on, front_r[j].end_lead, i_now_us, i_tu_lead,
+                     i_lifetime) || taken_elsewhere);
     end
   end
 
   // The next list's head is tested too, for the cycle of a swap
-  always_comb begin
-    logic [US_W-1:0] past_end;
-    logic [TS_W-1:0] age;
-    past_end  = i_now_us - next_front_r.end_lead;
-    age       = i_tu_lead - next_front_r.head.ts;
-    next_fail = (next_front_r.twt_on && !past_end[US_W-1]) ||
-        (!next_front_r.head.lossless && i_lifetime != '0 && age > TS_W'(i_lifetime));
-  end
+  assign next_fail = lead_fail(next_front_r.head, next_front_r.twt_on, next_front_r.end_lead,
+                               i_now_us, i_tu_lead, i_lifetime);
 
   // ==========================================================================
   // Lists and front
