@@ -449,13 +449,7 @@ round-robin scan. Jobs issue on even cycles, from the scan or from a priority
 class that takes, in order, a refill of a ring's leading stations, a close
 and a correction. Pending stations get at least every second slot, so one
 station is popped at least every 4 cycles and the settle bound is
-4 x ``NUM_STA`` + 24 cycles. A close that arrives while the close queue is
-empty can issue in the same cycle. A close whose station is also the scan's
-next station issues in the scan's slot and pops it, because a close job
-evaluates its station on every ring. Without this, the close would wait for
-the scan's job and then for the spacing of two jobs of one station, which
-added up to 8 cycles to a held swap when a completion of the same station
-arrived beside the close.
+4 x ``NUM_STA`` + 24 cycles.
 
 The stages of a job are listed below.
 

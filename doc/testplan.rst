@@ -209,9 +209,7 @@ TIM (10.6)                     ``top_registers`` (``tim_against_model``),
 Time base (10.7)               ``csr_regs`` (``test_tim_irq_timebase``)
 Reset (12)                     ``top_reset``, every ``*_random_init`` entry    ``c_apb_first_cycle``
 Throughput and latency (13)    ``top_target_throughput``,                      ``c_batch_one``,
-                               ``top_target_batch``, ``top_plan_latency``,     ``c_batch_1024``
-                               ``atf_unit`` (``close_releases_swap``,
-                               ``close_beside_station_event``)
+                               ``top_target_batch``, ``top_plan_latency``      ``c_batch_1024``
 =============================  ==============================================  ==========================
 
 4. Corner cases

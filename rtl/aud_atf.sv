@@ -98,9 +98,6 @@ module aud_atf
   logic                                 close_full;
   def_upd_t                             close_head;
   logic                                 close_pop;
-  logic                                 close_have;
-  def_upd_t                             close_next;
-  logic                                 close_direct;
   logic      [          1:0]            close_count_unused;
   logic                                 corr_empty;
   logic                                 corr_full;
@@ -435,10 +432,10 @@ module aud_atf
   ) u_close_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (i_close_valid && o_close_ready && !close_direct),
+      .i_push (i_close_valid && o_close_ready),
       .i_data (i_close),
       .o_full (close_full),
-      .i_pop  (close_pop && !close_empty),
+      .i_pop  (close_pop),
       .o_data (close_head),
       .o_empty(close_empty),
       .o_count(close_count_unused)
@@ -460,11 +457,6 @@ module aud_atf
   );
 
   assign o_close_ready = !close_full;
-
-  // A close that finds the queue empty can issue in its cycle of arrival
-  assign close_have   = !close_empty || i_close_valid;
-  assign close_next   = close_empty ? i_close : close_head;
-  assign close_direct = close_empty && close_pop;
   assign o_corr_ready  = !corr_full;
 
   // Every job leaves at most one record in each side queue
@@ -473,16 +465,13 @@ module aud_atf
   // Pending stations get at least every second issue slot. Front refills and
   // closes go first among the others, because a ring presents nothing
   // without them. Refills go ahead of closes, which can come in bursts, and
-  // a close places its station in its own job. A close also evaluates its
-  // station on every other ring, so it takes the scan's slot and pops the
-  // scan when both name the same station.
+  // a close places its station in its own job.
   always_comb begin
     logic                   open;
     logic                   load_ok;
     logic                   close_ok;
     logic                   corr_ok;
     logic                   scan_ok;
-    logic                   merge;
     logic [     RING_W-1:0] close_ring;
     logic [     RING_W-1:0] corr_ring;
     logic [(1<<RING_W)-1:0] held;
@@ -490,7 +479,7 @@ module aud_atf
     logic [      STA_W-1:0] load_pick;
     open       = init_done_r && even_r && room;
     held       = (1 << RING_W)'(take_hold);
-    close_ring = ring_of(close_next.radio, close_next.ac);
+    close_ring = ring_of(close_head.radio, close_head.ac);
     corr_ring  = ring_of(corr_head.radio, corr_head.ac);
 
     load_ok    = 1'b0;
@@ -505,10 +494,9 @@ module aud_atf
     for (int x = 0; x < N_RING; x++) begin
       if (load_ring == RING_W'(x)) load_pick = load_sta[x];
     end
-    close_ok = close_have && !held[close_ring] && !(job2_r.valid && job2_r.sta == close_next.sta);
+    close_ok = !close_empty && !held[close_ring] && !(job2_r.valid && job2_r.sta == close_head.sta);
     corr_ok = !corr_empty && !(job2_r.valid && job2_r.sta == corr_head.sta);
     scan_ok = scan_valid && !(job2_r.valid && job2_r.sta == scan_sta);
-    merge = close_ok && scan_ok && scan_sta == close_next.sta;
 
     job0 = '0;
     load_issue = '0;
@@ -516,15 +504,7 @@ module aud_atf
     corr_pop = 1'b0;
     scan_pop = 1'b0;
     if (open) begin
-      if (merge && (turn_r || !load_ok)) begin
-        job0.valid = 1'b1;
-        job0.sta   = close_next.sta;
-        job0.kind  = JOB_CLOSE;
-        job0.ring  = close_ring;
-        job0.delta = close_next.delta;
-        close_pop  = 1'b1;
-        scan_pop   = 1'b1;
-      end else if (scan_ok && (turn_r || !(load_ok || close_ok || corr_ok))) begin
+      if (scan_ok && (turn_r || !(load_ok || close_ok || corr_ok))) begin
         job0.valid = 1'b1;
         job0.sta   = scan_sta;
         scan_pop   = 1'b1;
@@ -534,10 +514,10 @@ module aud_atf
         load_issue[load_ring] = 1'b1;
       end else if (close_ok) begin
         job0.valid = 1'b1;
-        job0.sta   = close_next.sta;
+        job0.sta   = close_head.sta;
         job0.kind  = JOB_CLOSE;
         job0.ring  = close_ring;
-        job0.delta = close_next.delta;
+        job0.delta = close_head.delta;
         close_pop  = 1'b1;
       end else if (corr_ok) begin
         job0.valid = 1'b1;

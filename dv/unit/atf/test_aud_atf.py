@@ -278,58 +278,6 @@ async def close_releases_swap(dut):
     bench.check()
 
 
-# A close that finds the close queue empty issues on arrival, or 2 cycles later
-# behind a job of the same station, then takes 5 stages and the cycle that
-# presents the new head
-CLOSE_EVENT_CYCLES = 9
-
-
-@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
-async def close_beside_station_event(dut):
-    """As close_releases_swap, with a correction of the closed station in the
-    cycle of its close and an event of the station a few cycles ahead, so
-    that the scan names the same station when the close arrives. The close
-    must neither queue behind the correction nor wait for the scan's job of
-    its own station."""
-    bench = Bench(dut, num_sta=16, seed=7)
-    await bench.reset()
-    stations = (4, 9)
-    for sta in stations:
-        bench.commit(sta, enable=1, radios=0b001, weight=1)
-    await bench.step("commits")
-    for sta in stations:
-        bench.qevt(sta, 0, 1)
-        await bench.step(f"backlog of station {sta}", [RING])
-
-    worst = 0
-    for trial in range(16):
-        lead, delay = trial // 2, trial % 2
-        first = bench.presented(*RING)[0][0]
-        last = next(sta for sta in stations if sta != first)
-        deficit = bench.model.deficit(first, *RING)
-        await take_close(bench, *RING, first, -deficit)
-        deficit = bench.model.deficit(last, *RING)
-        await take_front(bench, *RING, last)
-        await check_held_swap(bench, *RING, f"take of station {last}")
-        await bench.cycles(delay)
-
-        bench.pend(last)
-        await bench.cycles(lead)
-        start = bench.cycle
-        bench.close(*RING, last, -deficit)
-        bench.correct(*RING, last, 0)
-        await bench.until(lambda: bench.presented(*RING), 4 * CLOSE_SWAP_CYCLES,
-                          f"candidate after the close of station {last}")
-        worst = max(worst, bench.cycle - start)
-        await bench.step(f"close of station {last}, event {lead} cycles ahead", [RING])
-    dut._log.info(f"close beside a correction and an event to the next head presented: at most"
-                  f" {worst} cycles")
-    if worst > CLOSE_EVENT_CYCLES:
-        bench.fail(f"next head presented {worst} cycles after the close, bound "
-                   f"{CLOSE_EVENT_CYCLES}")
-    bench.check()
-
-
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def taken_on_other_radio(dut):
     """A station-TID taken on radio 0 leaves the front of ring (1, BE) in the
