@@ -124,15 +124,37 @@ target clock.
 Each line gives the issue and its reason. Tests marked as known issues in
 `dv/testlist.py` run in `make test` and are reported, but do not fail it.
 
-- The first MPDU comes later than 40 cycles after some requests on a ring
-  with a servable station: up to 96 cycles in `top_sched_scale`, while a wave
-  of sleep commits clears the front of ring (0, BE) one ring update at a time,
-  and up to 108 cycles in `top_plan_latency` (`twt_group_end`), 41 to 44 in two
-  more of its cases and 42 in `top_sched_rv02`. The cases of
-  `top_plan_latency` and `top_sched_rv02` met 40 cycles (worst 39 and 40) with
-  the scheduler changes of this release alone, and rose when the aging sweep
-  and completion path changes were merged beside them. The cause is not yet
-  traced.
+- The first MPDU comes later than 40 cycles after some requests that find
+  no candidate presented, because the lane then waits for one (section 7.4 of
+  `doc/interface.rst`). In `top_plan_latency` (`twt_group_end`, 108 cycles)
+  32 stations whose TWT period ends together leave the front of ring (0, BE)
+  one job at a time. In `top_sched_scale` (up to 114 cycles, 15 requests) a
+  wave of sleep commits reaches the front of ring (0, BE). Some requests find
+  nothing presented while the front is cleared, and others take up to five
+  candidates that have just been put to sleep, each dropped by the lane's
+  recheck about 10 cycles after its take, where the target counts one failed
+  open. The ring could withdraw a presented candidate in the cycle after a
+  commit that makes it unservable, as it does for the lead-time tests. In
+  `top_sched_rv02` (42 cycles) and `request_after_swap` (42 cycles) the
+  current list is empty and the swap waits for the close of the lane's
+  previous batch, which waits for that batch's airtime. The 40-cycle target
+  applies when a candidate is presented at the request (sections 5.2 and 13),
+  while these tests judge every request. The cases met 40 cycles on the RTL
+  before the completion path change (worst 38 to 40, aging sweep change
+  included). Completions now return sooner, so more stations are linked when
+  a request comes, and requests that were answered `NO_STATION` (498 of 1,256
+  in `twt_group_end` before the change, 8 of 958 after it) wait for a station.
+- Three requests of `busy_by_other_radio` in `top_plan_latency` (41 to 44
+  cycles) miss 40 cycles with a candidate presented. Both radios take the
+  same station-TID in the same cycle. The radio whose lane still waits for the
+  record of its previous batch before its window open loses the open, and
+  with no second candidate its ring waits for the zero close of the dropped
+  candidate to swap its lists. Issuing a close in its cycle of arrival, and in
+  the slot of a scan for the same station, brought this case to 40 cycles and
+  `request_after_swap` to 37, left `top_sched_rv02` at 43, and moved
+  `top_target_fairness` from 2.58% to 3.08% over its window (2.98% over whole
+  rounds), so it was reverted. The window figure of that test follows the
+  timing of the swaps at round ends.
 - Fairness with deployment frame lengths is far off: one station's share is
   off by 119% in `top_target_fairness_deploy` (39% before the
   completion path was sped up). Not yet traced. The limit case of the fairness
@@ -146,7 +168,12 @@ Each line gives the issue and its reason. Tests marked as known issues in
   extreme rates. Holding the round for such a station would stall the lane
   for the completion time and break the 40-cycle bound.
 - `top_sched_rv02` also finds that radio 1 takes the stations it shares with
-  radio 0 too rarely. Not yet traced.
+  radio 0 too rarely (station 5 has 16 batches there against the 20 the test
+  asks for, 25 before the completion path change). Radio 0 asks every 10 to
+  40 cycles and takes a shared station whenever it is presented there, so the
+  station is rarely servable on ring (1, BE) when radio 1 asks. Which
+  servable station a radio gets is the scheduler's choice (section 7.4), and
+  the count moves with the timing of completions.
 - `top_sched_events_toggle` sees no TIM bit of a sleeper clear while traffic
   runs, although every sleeper's frames expire and every bit is right at
   quiescence. It passed before the aging sweep changes of this release were
