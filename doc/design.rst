@@ -184,7 +184,10 @@ buffer stays allocated and ``ba_tready`` stays low during the hold.
 each with the TID to open and the station's deficit on the ring. A presented
 candidate was servable when it was linked and is withdrawn in the cycle after
 its TWT period or its head frame fails the lead-time test, or after a lane of
-another radio takes the same station-TID. ``o_ring_live`` is high while the
+another radio takes the same station-TID. It is also withdrawn two cycles
+after a commit that puts its station to sleep, disables it or removes the
+radio from its mask, so that a wave of sleep commits is not met by one failed
+recheck after another. ``o_ring_live`` is high while the
 ring has a linked station or a presented candidate. A lane
 takes a candidate with ``take_valid``, its AC and its slot, in the cycle after
 it accepts a request or after it drops the previous candidate. The taken

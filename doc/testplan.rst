@@ -183,7 +183,8 @@ Station commits (8.1)          ``csr_regs``                                    `
                                (``test_ac_and_station_commits``),
                                ``top_registers`` (``commit_mid_batch``)
 Sleep (8.2)                    ``top_corners`` (``sleep_with_failures``),      ``c_sleep_failures``
-                               ``atf_unit`` (``test_sleep_delete``)
+                               ``atf_unit`` (``test_sleep_delete``,
+                               ``commit_withdraws_candidate``)
 TWT (8.3)                      ``atf_unit`` (``test_twt``), ``atf_mutants``    ``c_twt_start``,
                                (``twt_candidate_held``)                        ``c_twt_end``
 Radio mask (8.4)               ``atf_unit`` (``test_mask_change``),            ``c_mask_in_flight``

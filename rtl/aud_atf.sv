@@ -668,6 +668,25 @@ module aud_atf
   logic [N_RADIO-1:0][STA_W-1:0] take_sta;
   logic [N_RADIO-1:0][TID_W-1:0] take_tid;
 
+  // Station committed unservable, per radio
+  logic [N_RADIO-1:0]            gone_valid_r;
+  logic [  STA_W-1:0]            gone_sta_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gone_valid_r <= '0;
+    end else begin
+      for (int r = 0; r < N_RADIO; r++) begin
+        gone_valid_r[r] <= i_sta_wr_valid && (!i_sta_wr.cfg.enable || i_sta_wr.cfg.sleep ||
+                                              !i_sta_wr.cfg.radios[r]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    gone_sta_r <= i_sta_wr.sta;
+  end
+
   always_comb begin
     for (int r = 0; r < N_RADIO; r++) begin
       take_sta[r] = o_cand[r][i_take_ac[r]][i_take_slot[r]].sta;
@@ -714,6 +733,8 @@ module aud_atf
           .i_peer_valid(peer_valid),
           .i_peer_sta  (take_sta),
           .i_peer_tid  (take_tid),
+          .i_gone_valid(gone_valid_r[r]),
+          .i_gone_sta  (gone_sta_r),
           .o_load_valid(load_valid[X]),
           .o_load_sta  (load_sta[X]),
           .i_load_issue(load_issue[X]),

@@ -43,6 +43,10 @@ module aud_atf_ring
     input logic [N_RADIO-1:0][STA_W-1:0] i_peer_sta,
     input logic [N_RADIO-1:0][TID_W-1:0] i_peer_tid,
 
+    // Station committed asleep, disabled or off this radio
+    input logic             i_gone_valid,
+    input logic [STA_W-1:0] i_gone_sta,
+
     // Front refill and failed candidates
     output logic             o_load_valid,
     output logic [STA_W-1:0] o_load_sta,
@@ -487,8 +491,9 @@ module aud_atf_ring
 
   // A front station-TID that another radio has just taken is withdrawn like
   // one that fails the lead-time test, because its open here would fail on
-  // busy. The removal keeps its deficit and round, and the pending scan
-  // places it again.
+  // busy. A station just committed unservable on this ring is withdrawn too,
+  // because the lane's recheck would refuse it. The removal keeps its
+  // deficit and round, and the pending scan places it again.
   always_comb begin
     for (int j = 0; j < 2; j++) begin
       logic [STA_W-1:0] sta;
@@ -502,13 +507,14 @@ module aud_atf_ring
       end
       fail[j] = loaded_r[j] &&
           (lead_fail(front_r[j].head, front_r[j].twt_on, front_r[j].end_lead, i_now_us, i_tu_lead,
-                     i_lifetime) || taken_elsewhere);
+                     i_lifetime) || taken_elsewhere || (i_gone_valid && i_gone_sta == sta));
     end
   end
 
   // The next list's head is tested too, for the cycle of a swap
   assign next_fail = lead_fail(next_front_r.head, next_front_r.twt_on, next_front_r.end_lead,
-                               i_now_us, i_tu_lead, i_lifetime);
+                               i_now_us, i_tu_lead, i_lifetime) ||
+      (i_gone_valid && i_gone_sta == head_r[!cur_r]);
 
   // ==========================================================================
   // Lists and front

@@ -278,6 +278,44 @@ async def close_releases_swap(dut):
     bench.check()
 
 
+# A commit reaches the rings one cycle after its handshake, and the failed
+# candidate leaves the front in the cycle after that
+GONE_CYCLES = 3
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def commit_withdraws_candidate(dut):
+    """A presented station committed asleep, disabled or off the radio is
+    withdrawn within GONE_CYCLES of the commit, ahead of the ring update of
+    its station, so that a lane cannot take it and lose a start on its
+    recheck. The other stations stay presented."""
+    bench = Bench(dut, num_sta=16, seed=8)
+    await bench.reset()
+    stations = (2, 5, 11)
+    for sta in stations:
+        bench.commit(sta, enable=1, radios=0b001, weight=1)
+    await bench.step("commits")
+    for sta in stations:
+        bench.qevt(sta, 0, 1)
+        await bench.step(f"backlog of station {sta}", [RING])
+
+    worst = 0
+    for change in (dict(sleep=1), dict(enable=0), dict(radios=0b010)):
+        sta = bench.presented(*RING)[0][0]
+        bench.commit(sta, **change)
+        start = bench.cycle
+        await bench.until(lambda: sta not in [cand[0] for cand in bench.presented(*RING)],
+                          bench.settle, f"withdrawal of station {sta} after {change}")
+        worst = max(worst, bench.cycle - start)
+        await bench.step(f"commit of {change} for station {sta}", [RING])
+        bench.commit(sta, enable=1, sleep=0, radios=0b001)
+        await bench.step(f"station {sta} servable again", [RING])
+    dut._log.info(f"commit to the withdrawal of the candidate: at most {worst} cycles")
+    if worst > GONE_CYCLES:
+        bench.fail(f"candidate withdrawn {worst} cycles after the commit, bound {GONE_CYCLES}")
+    bench.check()
+
+
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def taken_on_other_radio(dut):
     """A station-TID taken on radio 0 leaves the front of ring (1, BE) in the
