@@ -128,14 +128,14 @@ Each line gives the issue and its reason. Tests marked as known issues in
   no candidate presented, because the lane then waits for one (section 7.4 of
   `doc/interface.rst`). In `top_plan_latency` (`twt_group_end`, 108 cycles)
   32 stations whose TWT period ends together leave the front of ring (0, BE)
-  one job at a time. In `top_sched_scale` (up to 114 cycles, 15 requests) a
-  wave of sleep commits reaches the front of ring (0, BE). Some requests find
-  nothing presented while the front is cleared, and others take up to five
-  candidates that have just been put to sleep, each dropped by the lane's
-  recheck about 10 cycles after its take, where the target counts one failed
-  open. The ring could withdraw a presented candidate in the cycle after a
-  commit that makes it unservable, as it does for the lead-time tests. In
-  `top_sched_rv02` (42 cycles) and `request_after_swap` (42 cycles) the
+  one job at a time. In `top_sched_scale` (up to 97 cycles, 8 requests) a
+  wave of sleep commits reaches the front of ring (0, BE). Most of these
+  requests wait for the front to be cleared, and a few drop one to three
+  sleepers that reached the front after their commit. Before the rings
+  withdrew a candidate two cycles after a commit that makes it unservable,
+  the lane took up to five sleepers in a row and dropped each on its recheck
+  (up to 114 cycles, 15 requests). In `top_sched_rv02` (42 cycles) and
+  `request_after_swap` (42 cycles) the
   current list is empty and the swap waits for the close of the lane's
   previous batch, which waits for that batch's airtime. The 40-cycle target
   applies when a candidate is presented at the request (sections 5.2 and 13),
