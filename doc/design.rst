@@ -247,7 +247,9 @@ pass opens (overdue data behind a lossless head) would wait with it.
 
 The read stops at the first new data frame that is neither released nor
 overdue, because new frames are in admission order. A marked frame past the
-released prefix therefore ends the read too. A waiting peek takes the next
+released prefix therefore ends the read too once it is no longer overdue
+(after ``LIFETIME`` was raised or cleared). An overdue marked frame behind the
+64 released ones is read again at every visit until it reaches the head. A waiting peek takes the next
 grant of the queue-state pipeline after one cycle, so a pass over ``NUM_STA``
 stations takes at most 16 x ``NUM_STA`` cycles, and 8 x ``NUM_STA`` when the
 pipeline is otherwise idle, plus up to two cycles per posted or forced peek,

@@ -547,7 +547,7 @@ apply to it.
      - 2 or fewer
    * - Each queue opened
      - 64 or fewer
-   * - Each frame released or marked
+   * - Each frame read (released, marked, or marked at an earlier visit)
      - 2 or fewer
 
 A full pass stays far below 32 seconds, half the wrap of the 16-bit

@@ -519,9 +519,9 @@ module aud_agg_sweep
   // ==========================================================================
 
   // New frames are in admission order, so the scan stops at the first new
-  // data frame that is neither released nor overdue. A marked frame past the
-  // released prefix needs nothing more, so it ends the scan as well, which
-  // keeps a visit to a queue of marked frames as short as its release. An
+  // data frame that is neither released nor overdue. A marked frame that is
+  // no longer overdue ends it as well. Overdue frames past the 64 released
+  // are read again at every visit, because a later one may be unmarked. An
   // empty snapshot has no last beat, so the info alone ends the scan.
   assign accept = i_rd_valid && o_rd_ready;
   assign o_rd_ready = (state_r == W_SCAN) && !last_in_r && !stop_r
