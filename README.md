@@ -81,11 +81,27 @@ by the times of the last run in the build folder or else by
 | `make coverage` | All tests on Verilator, failing below 90% of lines or branches or on any cover point of the test plan not hit |
 | `make formal` | SymbiYosys proofs at 4 stations and 16 blocks |
 
-`make model` runs the protocol models, `make synth` synthesizes the full-size
-design, `make pnr` lays out every unit at reduced size and proves each routed
-netlist equal to its RTL, `make gate` runs the gate-level smoke test, and
-`make soak` runs four stress seeds of 100,000 descriptors each. These run
-outside CI. The tools that run each step are listed in `tools/README.rst`.
+The release checks below run outside CI. The tools that run each step are
+listed in `tools/README.rst`, and `doc/release.rst` records what was run for
+this release and what was not.
+
+| Target | Check | Time on the shared 8-core machine |
+| --- | --- | --- |
+| `make synth` | Full-size synthesis at the slow corner with a layout estimate | about 17 minutes |
+| `make pnr` | Synthesis, layout and equivalence of each unit at 64 stations and 1,024 blocks | about 65 minutes |
+| `make gate` | Netlist from unknown values at the layout size, and `top_smoke` on the full-size netlist | about 50 minutes, plus synthesis |
+| `make soak` | Four stress seeds of 100,000 descriptors each | about an hour per seed |
+| `make model` | The three protocol models | about 15 minutes |
+
+## Release
+
+This is version 1.0 (`VERSION` reads 0x0001_0000). A release is cut from a
+commit on which `.ci/run` and the five release checks above pass:
+
+```
+.ci/run
+make synth pnr gate soak model
+```
 
 ## Measured results
 
@@ -155,10 +171,23 @@ Each line gives the issue and its reason. Tests marked as known issues in
   `top_target_fairness` from 2.58% to 3.08% over its window (2.98% over whole
   rounds), so it was reverted. The window figure of that test follows the
   timing of the swaps at round ends.
-- Fairness with deployment frame lengths is far off: one station's share is
-  off by 119% in `top_target_fairness_deploy` (39% before the
-  completion path was sped up). Not yet traced. The limit case of the fairness
-  rule (`top_target_fairness`) meets the 3%.
+- Fairness with deployment frame lengths misses the 3%: one station is off
+  by 119% in `top_target_fairness_deploy` and by 93% in
+  `top_fair_deploy_burst`. The testbench radio asks for its next batch as
+  soon as the last beat of a batch is through, and the queues are topped up
+  every 100 cycles. A one-MPDU batch of a slow station then lasts tens of
+  cycles, while a fast station's batch of hundreds of MPDUs waits for its
+  completion, so the lists swap while fast stations have no servable TID.
+  They miss rounds, get one credit when they return and lose a positive
+  deficit when evaluated without backlog, as sections 7.1 and 7.2 of
+  `doc/interface.rst` allow. In the target's window the ring completed 125
+  rounds while stations were credited 24 to 51 times, and the credits counted
+  per station predict the measured shares (correlation 0.99). The scheduler
+  followed the placement rules on every ring update checked. With each
+  request held back by the airtime of the last batch, every station is within
+  1.71% (`top_fair_deploy_paced`). The limit case of the fairness rule
+  (`top_target_fairness`, 2.58%) meets the 3%, but its figure moves with the
+  timing of the swaps at round ends.
 - A station whose batches are cut by its window, byte or MPDU limit needs
   several batches per round, but each of its TIDs waits for its completion
   before it can be opened again. While both wait, it is not servable, and
@@ -174,10 +203,6 @@ Each line gives the issue and its reason. Tests marked as known issues in
   station is rarely servable on ring (1, BE) when radio 1 asks. Which
   servable station a radio gets is the scheduler's choice (section 7.4), and
   the count moves with the timing of completions.
-- `top_sched_events_toggle` sees no TIM bit of a sleeper clear while traffic
-  runs, although every sleeper's frames expire and every bit is right at
-  quiescence. It passed before the aging sweep changes of this release were
-  merged. Not yet traced.
 - A TWT commit that ends the current period of a linked station takes effect
   within the settle bound, not 16 cycles after the commit
   (`doc/interface.rst`, section 8.1), because the builder's recheck holds only
@@ -188,6 +213,16 @@ Each line gives the issue and its reason. Tests marked as known issues in
 - Completion walks run one at a time, at 16 cycles for a one-MPDU batch
   (`top_completion_rate`). That keeps up with one radio, but three radios
   building one-MPDU batches back to back need about 8 cycles.
+- A station delete holds the completion walks of every radio until its last
+  `FLUSHED` record has left the egress port. Under egress backpressure a
+  delete in soak seed 1 took 111,000 cycles, and completions of radio 1 were
+  held up to 67,000 cycles, with their queues not servable meanwhile. No bound
+  of the specification applies, and `top_stress_delete_traffic` checks that a
+  delete under steady traffic ends (5,186 cycles).
+- An aging sweep visit releases at most 64 frames, and overdue frames marked
+  behind them are read again at every visit until they reach the head, so a
+  queue of many overdue frames behind a management frame lengthens every pass
+  that opens it (`doc/interface.rst`, section 5.3 counts each frame read).
 - `make soak` was run on 2026-12-20 on parts of this RTL, not on the final
   one. It first found a hang: lanes that skipped heads the aging sweep had
   marked before `LIFETIME` was cleared forced one sweep visit after another,
@@ -212,9 +247,10 @@ Each line gives the issue and its reason. Tests marked as known issues in
 - The `atf` proof is bounded at depth 14 and reaches no presented candidate,
   so takes and closes are not exercised by it (`doc/formal.rst`). The
   ring-update protocol model has 2 stations, one ring and one queue state per
-  station, leaves out the completion correction, and still sends a close
-  through the pending flag, while the RTL now places the closed station in
-  the close job itself (`doc/protocol_model.rst`).
+  station. Its default run leaves out the completion correction and a second
+  ring. With corrections the full run passes in 979 s, and with two rings it
+  found no error in 14 million states before it was stopped
+  (`doc/protocol_model.rst`).
 - The wrap of the 16-bit admission time stamp (67 seconds) is not reached in
   simulation.
 - The layout runs unit by unit at 64 stations and 1,024 blocks, not as one
