@@ -71,6 +71,7 @@ Seed    Count  Rows            Reason
 4       9      33 to 41        Refill after the scheduler rewrite
 5       1      42              Refill after row 38 left
 6       1      43              Refill after row 1 left
+7       1      44              Refill after row 41 left
 ======  =====  ==============  ==========================================
 
 4. Rows that left
@@ -129,6 +130,11 @@ by a lookup that waits for the lane of its radio. The draw with seed 6
 refilled it. Rows that moved follow their lines, whose text is unchanged,
 except row 4, whose line gained the term that lets the next walk start as the
 previous one ends, and whose mutant still drops the same term.
+
+Row 41 (``aud_atf_ring.sv:483``, ``swap_add_sub``) left because its line is
+gone. The lead-time test it changed is now one function for the two
+presented candidates and the next list's head. The draw with seed 7 refilled
+it with row 44.
 
 5. Outcomes
 ===========
@@ -367,14 +373,6 @@ takes a few minutes of wall time on 8 jobs.
      - ``ing_unit``
      - killed
      -
-   * - 41
-     - ``aud_atf_ring.sv:483``
-     - ``swap_add_sub``
-     - ``past_end = i_now_us - front_r[j].end_lead;``
-     - ``past_end = i_now_us + front_r[j].end_lead;``
-     - ``atf_unit``
-     - killed
-     -
    * - 42
      - ``aud_rcp.sv:70``
      - ``invert_condition``
@@ -389,6 +387,14 @@ takes a few minutes of wall time on 8 jobs.
      - ``enable_r <= '0;``
      - ``enable_r <= '1;``
      - ``ing_unit``
+     - killed
+     -
+   * - 44
+     - ``aud_atf_ring.sv:836``
+     - ``drop_term``
+     - ``if (swap || early_swap || close_swap) begin``
+     - ``if (swap || close_swap) begin``
+     - ``top_plan_cases``
      - killed
      -
 
@@ -412,6 +418,13 @@ Entry              File                        Rows
 
 The entry ``atf_mutants`` and its tests left with the ring walker they
 tested, together with its rows.
+
+Row 44 survived ``atf_unit``, whose cases never swap the lists while both
+are empty. The mutant leaves the round counters behind on such a swap, so a
+station placed by it counts as credited for the next round and loses a
+credit. ``top_plan_cases`` kills it in four cases, whose batches after a
+retry come out shorter than the credit allows (for example one MPDU where
+SN 111 to 115 were expected), so its test column names that entry.
 
 Row 26 survived the first run after the aging sweep was rebuilt, because no
 unit test had the sweep release expired retries any more. ``test_sweep`` of
