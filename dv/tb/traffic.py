@@ -2,6 +2,8 @@
 # traffic.py  Station set-up and random host traffic
 # ============================================================================
 
+from collections import Counter
+
 from cocotb.triggers import Timer
 
 from model.aud_model import StationConfig
@@ -85,3 +87,13 @@ async def restore_rates(env, stations, code=2000):
             await env.set_rate(radio, sta, code)
     await env.rate_source.wait()
     await env.cycles(80)
+
+
+def share_errors(batches, weights):
+    """Airtime share of each station relative to its weighted share, minus one."""
+    airtime = Counter()
+    for batch in batches:
+        airtime[batch.sta] += batch.measured
+    total = sum(airtime.values())
+    weight_sum = sum(weights.values())
+    return {sta: airtime[sta] / total / (weights[sta] / weight_sum) - 1 for sta in weights}

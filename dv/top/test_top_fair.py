@@ -11,7 +11,7 @@ from cocotb.triggers import RisingEdge
 from model.records import BE, mpdu_cost
 from tb.env import start_env
 from tb.service import Feeder, station
-from tb.traffic import restore_rates
+from tb.traffic import restore_rates, share_errors
 
 # One testlist entry per group selects its test with +fair=<group>
 SELECTED = cocotb.plusargs.get("fair")
@@ -59,15 +59,6 @@ def signed(value, width=DEF_W):
 def entry_fields(word):
     """State, credit round and deficit of a packed ring entry."""
     return word >> 53 & 3, word >> 33 & 0xFFFFF, signed(word & 0xFFFFFFFF)
-
-
-def share_errors(batches, weights):
-    airtime = {sta: 0 for sta in weights}
-    for batch in batches:
-        airtime[batch.sta] += batch.measured
-    total = sum(airtime.values())
-    weight_sum = sum(weights.values())
-    return {sta: airtime[sta] / total / (weights[sta] / weight_sum) - 1 for sta in weights}
 
 
 # ============================================================================

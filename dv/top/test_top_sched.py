@@ -15,6 +15,7 @@ from tb import regs
 from tb.env import CLOCK_NS, start_env
 from tb.service import (LATENCY_MAX, Feeder, Requester, lead_holds, lead_statement, now_us,
                         reason, set_timing, station, stop_all, wait_until_us)
+from tb.traffic import share_errors
 
 # One testlist entry per group selects its tests with +sched=<group>
 SELECTED = cocotb.plusargs.get("sched")
@@ -34,15 +35,6 @@ def announce(env, name, lines):
 
 def all_returned(env, descs):
     return all(env.model.frames[desc.cookie].state == RETURNED for desc in descs)
-
-
-def share_errors(batches, weights):
-    airtime = Counter()
-    for batch in batches:
-        airtime[batch.sta] += batch.measured
-    total = sum(airtime.values())
-    weight_sum = sum(weights.values())
-    return {sta: airtime[sta] / total / (weights[sta] / weight_sum) - 1 for sta in weights}
 
 
 async def finish(env, acs=(BE,)):

@@ -14,7 +14,7 @@ from model.aud_model import RELEASING, StationConfig
 from model.records import BE, N_BLOCK, N_STA, SLOTS, mpdu_cost
 from tb.env import CLOCK_NS, start_env
 from tb.probe import TXOP_MAX, Probe
-from tb.traffic import restore_rates
+from tb.traffic import restore_rates, share_errors
 
 CLOCK_MHZ = 480
 
@@ -317,15 +317,6 @@ async def keep_backlogged(env, stations, depth, length_of):
                     for _ in range(max(0, short)):
                         env.send(sta, tid, length_of(sta))
         await Timer(CLOCK_NS * 100, unit="ns")
-
-
-def share_errors(batches, weights):
-    airtime = {sta: 0 for sta in weights}
-    for batch in batches:
-        airtime[batch.sta] += batch.measured
-    total = sum(airtime.values())
-    weight_sum = sum(weights.values())
-    return {sta: airtime[sta] / total / (weights[sta] / weight_sum) - 1 for sta in weights}
 
 
 def shadow_rounds(batches, weights, quantum, txop):

@@ -497,6 +497,15 @@ class Bench:
         await self.settle_all()
         self.compare_fronts(rings, stimulus)
 
+    async def link_in_turn(self, stations, rings):
+        """Enable the stations on radio 0, then give each a backlog in turn."""
+        for sta in stations:
+            self.commit(sta, enable=1, radios=0b001, weight=1)
+        await self.step("commits")
+        for sta in stations:
+            self.qevt(sta, 0, 1)
+            await self.step(f"backlog of station {sta}", rings)
+
     def compare_tim(self):
         wrong = []
         for sta in range(self.num_sta):

@@ -247,12 +247,7 @@ async def close_releases_swap(dut):
     bench = Bench(dut, num_sta=16, seed=5)
     await bench.reset()
     stations = (3, 6)
-    for sta in stations:
-        bench.commit(sta, enable=1, radios=0b001, weight=1)
-    await bench.step("commits")
-    for sta in stations:
-        bench.qevt(sta, 0, 1)
-        await bench.step(f"backlog of station {sta}", [RING])
+    await bench.link_in_turn(stations, [RING])
 
     worst = 0
     for delay in range(8):
@@ -292,12 +287,7 @@ async def commit_withdraws_candidate(dut):
     bench = Bench(dut, num_sta=16, seed=8)
     await bench.reset()
     stations = (2, 5, 11)
-    for sta in stations:
-        bench.commit(sta, enable=1, radios=0b001, weight=1)
-    await bench.step("commits")
-    for sta in stations:
-        bench.qevt(sta, 0, 1)
-        await bench.step(f"backlog of station {sta}", [RING])
+    await bench.link_in_turn(stations, [RING])
 
     worst = 0
     for change in (dict(sleep=1), dict(enable=0), dict(radios=0b010)):
