@@ -270,7 +270,7 @@ takes a few minutes of wall time on 8 jobs.
      - killed
      -
    * - 25
-     - ``aud_atf.sv:798``
+     - ``aud_atf.sv:819``
      - ``swap_add_sub``
      - ``for (int r = N_RADIO - 1; r >= 0; r--) begin``
      - ``for (int r = N_RADIO + 1; r >= 0; r--) begin``
@@ -342,7 +342,7 @@ takes a few minutes of wall time on 8 jobs.
      - waived
      - Equivalent, see section 7
    * - 36
-     - ``aud_atf_ring.sv:447``
+     - ``aud_atf_ring.sv:466``
      - ``invert_condition``
      - ``if (!sums5_r.positive) begin``
      - ``if (!(!sums5_r.positive)) begin``
