@@ -97,8 +97,8 @@ RTL. Every cover point of ``doc/testplan.rst`` was hit in that run.
 ==========  =========  =========  ========  ==========  ==========  ========
 Unit        Lines      Covered    Lines %   Branches    Covered     Branch %
 ==========  =========  =========  ========  ==========  ==========  ========
-agg         819        811        99.0      320         318         99.4
-atf         872        867        99.4      246         243         98.8
+agg         826        818        99.0      324         322         99.4
+atf         876        871        99.4      248         245         98.8
 bat         565        563        99.6      202         198         98.0
 buf         645        644        99.8      244         243         99.6
 csr         260        260        100.0     56          56          100.0
@@ -106,7 +106,7 @@ fifo        24         24         100.0     14          14          100.0
 ing         151        151        100.0     46          46          100.0
 ram         30         30         100.0     16          16          100.0
 rcp         201        201        100.0     32          32          100.0
-all         3567       3551       99.6      1176        1166        99.1
+all         3578       3562       99.6      1182        1172        99.2
 ==========  =========  =========  ========  ==========  ==========  ========
 
 5. Simulator settings
@@ -125,7 +125,7 @@ rewritten in this way, so no setting is needed.
 
 The whole continuous integration script (lint, test, elab, mutants,
 coverage and formal), with its six targets side by side in eight job slots,
-took 37 minutes 4 seconds of wall time on the shared eight-core machine,
-while other simulations ran beside it. The Verilator build of the top
-testbench took about 14 minutes of that, and the longest coverage runs
-followed it.
+took 47 minutes 39 seconds of wall time on the shared eight-core machine on
+the release RTL, with an empty ``HOME``, while a gate-level simulation ran
+beside it. The coverage runs of the longest scheduler tests on Verilator
+ended last.

@@ -192,21 +192,21 @@ fails ``a_cmd_room`` at step 14, when the 8-entry commit queue of
 timed-out proof) fails the target. Each job leaves its log and any trace in
 ``build/formal/<job>/``.
 
-The results of one run of ``.ci/run`` on a shared 8-core machine, with the
-other targets running beside it, are given below.
+The results of the run of ``.ci/run`` on the release RTL, on a shared 8-core
+machine with the other targets running beside it, are given below.
 
 ===========  ======  =======
 Job          Result  Time
 ===========  ======  =======
-atf          pass    620 s
-bat_del      pass    16 s
-bat_win      pass    6 s
-buf_free     pass    49 s
+atf          pass    1,089 s
+bat_del      pass    5 s
+bat_win      pass    7 s
+buf_free     pass    41 s
 ing_occ      pass    0 s
 ===========  ======  =======
 
-The whole target took 622 s, set by the ``atf`` job. An earlier run on the
-same machine under a heavier load took 1,141 s for the ``atf`` job.
+The whole target took 1,090 s, set by the ``atf`` job. An earlier run on
+the same machine under a lighter load took 620 s for the ``atf`` job.
 
 4. Planted Faults
 =================

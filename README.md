@@ -45,7 +45,8 @@ The external behaviour is specified in `doc/interface.rst` and the
 microarchitecture in `doc/design.rst`. `doc/design_review.rst` keeps the review
 record, `doc/protocol_model.rst` the protocol models, `doc/formal.rst` the
 proofs, `doc/testplan.rst` the test plan and its cover points,
-`doc/coverage.rst` the coverage gate and `doc/mutants.rst` the mutant table.
+`doc/coverage.rst` the coverage gate, `doc/mutants.rst` the mutant table and
+`doc/release.rst` the checks run for this release.
 The layout flow is described in `syn/README.rst`. Software uses
 `sw/aud_regs.h`.
 
@@ -89,9 +90,9 @@ this release and what was not.
 | --- | --- | --- |
 | `make synth` | Full-size synthesis at the slow corner with a layout estimate | about 17 minutes |
 | `make pnr` | Synthesis, layout and equivalence of each unit at 64 stations and 1,024 blocks | about 65 minutes |
-| `make gate` | Netlist from unknown values at the layout size, and `top_smoke` on the full-size netlist | about 50 minutes, plus synthesis |
-| `make soak` | Four stress seeds of 100,000 descriptors each | about an hour per seed |
-| `make model` | The three protocol models | about 15 minutes |
+| `make gate` | Netlist from unknown values at the layout size, and `top_smoke` on the full-size netlist | 50 to 75 minutes, plus synthesis |
+| `make soak` | Four long stress seeds, about 150,000 descriptors each | about 25 minutes per seed |
+| `make model` | The three protocol models | about 3 minutes |
 
 ## Release
 
@@ -105,11 +106,7 @@ make synth pnr gate soak model
 
 ## Measured results
 
-Figures are those a make target measured on the current RTL, with these
-exceptions: `make synth` ran before the last change of the scheduler's
-deficit rule, which added a sign test to the ring update, and `make pnr`
-and `make gate` ran before this release's scheduler, sweep and completion
-changes. None of the three was run again.
+Figures are those a make target measured on the RTL of this release.
 The simulated figures come from `make test` (entry of `dv/testlist.py` in
 parentheses), at the cycle level, and are converted to rates at the 480 MHz
 target clock.
@@ -120,20 +117,37 @@ target clock.
 | First MPDU after the request, three radios at once, and MPDU rate within batches of 1 to 1,024 MPDUs | 40 cycles, 0.8 per cycle | 24 cycles, 0.992 per cycle | `make test` (`top_target_batch`) |
 | First MPDU after every request, scheduler cases | 40 cycles | up to 108 cycles (known issue) | `make test` (`top_sched_*`, `top_plan_latency`) |
 | Airtime share, 64 stations, weights 1 to 4, deployment frame lengths, 4,000 batches | within 3% | one station off by 119% (known issue) | `make test` (`top_target_fairness_deploy`) |
+| Airtime share, 8 stations at deployment frame lengths, each request held back by the airtime of the last batch | within 3% | every station within 1.71% | `make test` (`top_fair_deploy_paced`) |
 | Airtime share, limit case of the fairness rule | within 3% | every station within 2.58% (3.27% over the 31 whole rounds in the window) | `make test` (`top_target_fairness`) |
 | Completions of one-MPDU batches returned at once, one radio | 25 cycles each | 16 cycles each (also 16 on three radios) | `make test` (`top_completion_rate`) |
 | Reciprocal relative error, all 65,535 codes | 2^-22 | 0.2742 x 2^-22 (code 64,265) | `make test` (`rcp_recip_exhaustive`) |
 | Batch airtime error, codes 200 to 65,535 at the top level | 0.05% | 0.0183% | `make test` (`top_target_airtime`) |
 | Lane rate with three lanes, a completion walk and enqueue in the buffer | 0.8 per cycle | 1.0 per cycle | `make test` (`buf_unit`) |
 | First MPDU in the builder's unit test, no failed open and one | 40 cycles | 20 and 33 cycles | `make test` (`agg_unit`) |
-| Line and branch coverage of the RTL, all tests on Verilator | 90% each, every cover point hit | 99.6% of lines, 99.1% of branches, all 36 cover points hit | `make coverage` |
+| Line and branch coverage of the RTL, all tests on Verilator | 90% each, every cover point hit | 99.6% of lines, 99.2% of branches, all 36 cover points hit | `make coverage` |
 | Proofs at 4 stations and 16 blocks | | 4 jobs by k-induction, 1 bounded to depth 14, all pass | `make formal` |
-| Protocol models | no error | three models explored in full, no error (ring-update model: 1,262,295 states) | `make model` |
-| Clock at the slow corner, full size, synthesis with a layout estimate | 480 MHz | met, +1 ps at 2,083 ps | `make synth` |
-| Cells, registers, area, full size | | 445,019 cells, 92,099 registers, 698,792 um^2 | `make synth` |
+| Protocol models | no error | three models explored in full, no error (ring-update model: 558,904 states) | `make model` |
+| Clock at the slow corner, full size, synthesis with a layout estimate | 480 MHz | met, +2 ps at 2,083 ps | `make synth` |
+| Cells, registers, area, full size | | 444,101 cells, 92,113 registers, 698,855 um^2 | `make synth` |
 | RAM macros, full size | | 104 SRAM (2,048 x 39), 1,044 register files (128 x 64) | `make synth` |
-| Gate-level smoke test of the synthesized top at 64 stations and 1,024 blocks, started from unknown values | every control output known after reset | passed on the RTL before this release's scheduler, sweep and completion changes, not run again | `make gate` |
-| Unit layouts at 64 stations and 1,024 blocks | every net routed, no DRC, no negative slack at WC and BC | all 7 units pass, worst setup +66.7 ps (aud_buf, WC), worst hold +14.2 ps (aud_buf, BC), each routed netlist proved equal to its RTL, on the RTL before this release's scheduler, sweep and completion changes, not run again | `make pnr` |
+| Unit layouts at 64 stations and 1,024 blocks | every net routed, no DRC, no negative slack at WC and BC | all 7 units pass, worst setup +84.5 ps (aud_atf, WC), worst hold +4.8 ps (aud_buf, BC), each routed netlist proved equal to its RTL | `make pnr` |
+| Synthesized netlists from unknown values | every control output known after reset, `top_smoke` passes | both pass: every control output known after reset at the layout size, `top_smoke` on the full-size netlist with the same simulated time as on the RTL | `make gate` |
+| Stress seeds of about 150,000 descriptors each, every mode change interleaved | no hang, no descriptor lost or duplicated | all 4 seeds pass (154,821 to 168,484 descriptors) | `make soak` |
+
+The unit layouts of `make pnr` at 64 stations and 1,024 blocks give the
+figures below (slack in ps, area of cells and macros in um^2, cells after
+routing without fill, decap and tap cells). `syn/README.rst` gives the
+synthesis figures of each unit.
+
+| Unit | Cells | Area | Macros | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted nets | Routed netlist |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| aud_ing | 14,637 | 2,868 | 4 | +668.5 | +48.7 | +969.5 | +20.0 | 0 | 0 | equal to RTL |
+| aud_buf | 131,107 | 46,683 | 92 | +218.6 | +31.6 | +752.9 | +4.8 | 0 | 0 | equal to RTL |
+| aud_rcp | 59,521 | 7,358 | 0 | +249.7 | +85.2 | +1,020.5 | +19.4 | 0 | 0 | equal to RTL |
+| aud_atf | 471,086 | 58,456 | 4 | +84.5 | +82.0 | +943.0 | +16.7 | 0 | 0 | equal to RTL |
+| aud_agg | 66,404 | 8,223 | 2 | +197.1 | +46.2 | +958.0 | +20.6 | 0 | 0 | equal to RTL |
+| aud_bat | 76,461 | 11,323 | 8 | +184.4 | +41.8 | +749.1 | +21.0 | 0 | 0 | equal to RTL |
+| aud_csr | 10,484 | 2,935 | 6 | +166.3 | +56.4 | +767.1 | +21.3 | 0 | 0 | equal to RTL |
 
 ## Known issues
 
@@ -223,20 +237,14 @@ Each line gives the issue and its reason. Tests marked as known issues in
   behind them are read again at every visit until they reach the head, so a
   queue of many overdue frames behind a management frame lengthens every pass
   that opens it (`doc/interface.rst`, section 5.3 counts each frame read).
-- `make soak` was run on 2026-12-20 on parts of this RTL, not on the final
-  one. It first found a hang: lanes that skipped heads the aging sweep had
-  marked before `LIFETIME` was cleared forced one sweep visit after another,
-  posted queues then got no peek, and a queue withheld for an expired head
-  was never released. With the sweep fixed, seeds 1 and 4 passed (150,595
-  and 166,130 descriptors), and seed 3 passed with the scheduler changes
-  merged too (149,871 descriptors, 1,485,579 cycles). Seed 2 stopped at cycle
-  876,460 on the model's check of a `TXOP_SHORT` answer for a queue the model
-  counts empty. That run had neither the completion path change nor a later
-  model correction of the same check, and it was not run again.
-- The continuous integration script took 37 minutes on the shared 8-core
-  machine with other simulations running beside it, over the half-hour aim
-  (`doc/coverage.rst`). The Verilator build of the top testbench (about 14
-  minutes there) and the longest coverage runs after it set that time.
+- `make gate` runs `top_smoke` on the full-size netlist at about 6 cycles
+  per second, so the target takes 50 to 75 minutes. The RTL assertions and
+  cover points do not exist in a netlist, so a fault inside the block is seen
+  there only where it reaches a port (`syn/README.rst`, section 5).
+- The continuous integration script took 48 minutes on the shared 8-core
+  machine with a gate-level simulation beside it, over the half-hour aim
+  (`doc/coverage.rst`). The Verilator build of the top testbench and the
+  coverage runs of the longest scheduler tests set that time.
 - The empty-batch reason `WINDOW` cannot occur, because the first frame of a
   batch is always at the window start. Its cover point is left out
   (`doc/testplan.rst`).
@@ -255,8 +263,7 @@ Each line gives the issue and its reason. Tests marked as known issues in
   simulation.
 - The layout runs unit by unit at 64 stations and 1,024 blocks, not as one
   block at full size, because the full block is far past 40,000 cells
-  (`syn/README.rst`). `make pnr` and `make gate` were last run on the RTL
-  before this release's scheduler, aging sweep and completion path changes,
-  and were not run again.
+  (`syn/README.rst`). The full size is timed by the synthesis estimate
+  only, which meets the clock by 2 ps.
 - One mutant is waived on an argument and two are proved equivalent
   (`doc/mutants.rst`).
