@@ -259,6 +259,14 @@ TESTS += [
                                    "linking", "linking_load", "ingress"))
 ]
 
+# ============================================================================
+# Aoudad-RX
+# ============================================================================
+
+from rx_testlist import RX_TESTS  # noqa: E402
+
+TESTS += RX_TESTS
+
 # Soak seeds, listed only for make soak
 if os.environ.get("AUD_SOAK") == "1":
     TESTS += [
