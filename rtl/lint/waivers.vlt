@@ -19,3 +19,7 @@ lint_off -rule UNUSEDPARAM -file "*rtl/aud_pkg.sv"
 // Record fields such as queue clash only with C++ words in the simulator's
 // generated code, which renames them.
 lint_off -rule SYMRSVDWORD
+
+// The receive package holds the sizes and records of every receive unit, and
+// each unit uses a subset.
+lint_off -rule UNUSEDPARAM -file "*rtl/aud_rx_pkg.sv"

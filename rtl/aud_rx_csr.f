@@ -1,0 +1,6 @@
+rtl/aud_rx_pkg.sv
+rtl/aud_ram_sp.sv
+rtl/aud_ram_1r1w.sv
+rtl/aud_fifo.sv
+rtl/aud_rx_csr_cnt.sv
+rtl/aud_rx_csr.sv
