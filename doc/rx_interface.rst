@@ -330,8 +330,8 @@ A record is invalid, and an MPDU record leaves at once with status
 An invalid BlockAckReq has no effect. Every invalid record increments
 ``INVALID_COUNT`` and sets ``IRQ_STATUS.INVALID``. A write of ``NUM_STA`` or
 ``STA_EN`` applies to records handed over from the third cycle after the
-write's completion. Records handed over in the two cycles between may be
-checked against either value.
+write's completion. Records handed over in the cycle of the completion and
+the two cycles after it may be checked against either value.
 
 5.2 Arbitration and order
 -------------------------
@@ -339,8 +339,11 @@ checked against either value.
 Records of one radio are processed in the order in which they were handed
 over. Records of different radios are merged one per cycle by a round-robin
 arbiter, and the order between radios is free. A radio whose record is not
-taken sees ``o_rx_tready`` low. The input takes up to one record per cycle in
-total, and one radio alone can hand over one record per cycle.
+taken sees ``o_rx_tready`` low. Each radio's input buffers a few records, so
+several radios can hand over a record in the same cycle, but the input
+sustains one record per cycle in total, and one radio alone can hand over one
+record per cycle. A radio's input also pauses while its scoreboard answers a
+query (section 8.2).
 
 5.3 Reservation and no space
 ----------------------------
@@ -361,8 +364,9 @@ A record without its reservation is handled as follows:
   scoreboard bit is left clear so that the originator sends it again;
 - an MPDU at its window start, before the window, or a duplicate is handled
   as usual, because it needs no slot;
-- a fragment leaves at once with status ``NO_SPACE``, and its defragmentation
-  context is left unchanged.
+- a fragment leaves at once with status ``NO_SPACE`` once it has passed the
+  duplicate cache (section 5.4), and its defragmentation context is left
+  unchanged.
 
 Every ``NO_SPACE`` descriptor sets ``IRQ_STATUS.NO_SPACE``.
 
@@ -374,8 +378,9 @@ without an agreement, are checked against a duplicate cache with one entry
 per station and TID and one per station for the non-QoS class. A record with
 ``RETRY`` set whose ``SN`` and ``FN`` equal those of its entry leaves at once
 with status ``DUPLICATE``. Every other such record writes its ``SN`` and
-``FN`` into the entry. Fragments are checked before they are collected. The
-entries are cleared after reset and by a station delete.
+``FN`` into the entry. Fragments are checked before they are collected, and
+before a fragment without its reservation is refused. The entries are cleared
+after reset and by a station delete.
 
 6. Sessions and reordering
 ==========================
@@ -438,7 +443,9 @@ an agreement has no effect and increments ``BAR_IGNORED_COUNT``.
 6.5 Reorder timeout
 -------------------
 
-Each held frame keeps the value of ``TIME`` at which it was held. The
+Each held frame keeps the value of ``TIME`` at which it was held, and an
+MSDU made of fragments the value at which its last fragment was collected.
+The
 session's first held frame is the held frame with the lowest distance from
 ``s``. When ``(TIME - t) mod 65536`` reaches ``REO_TIMEOUT[TID]`` for that
 frame's time ``t``, the window start moves to its sequence number, the missing
@@ -474,12 +481,13 @@ reservation is handled as follows, in this order:
 
 1. If the key has a context whose age ``(TIME - t0) mod 65536`` has reached a
    nonzero ``DEFRAG_TIMEOUT``, that context is discarded first.
-2. A fragment with ``FN = 0`` discards the key's open context, if any, and
+2. A fragment with ``RETRY`` set, the open context's ``SN`` and the context's
+   last ``FN`` leaves with status ``DUPLICATE``, and the context stays open.
+   This holds for a repeated fragment 0 as well.
+3. A fragment with ``FN = 0`` discards the key's open context, if any, and
    opens a new one. When all 64 contexts are in use the fragment is
    discarded.
-3. A fragment with ``FN > 0`` and no open context is discarded.
-4. A fragment with ``RETRY`` set, the context's ``SN`` and the context's last
-   ``FN`` leaves with status ``DUPLICATE``, and the context stays open.
+4. A fragment with ``FN > 0`` and no open context is discarded.
 5. A fragment with the context's ``SN`` and the next ``FN`` is added to the
    context. If ``MORE`` is clear, the MSDU is complete and is handled as one
    MPDU (section 6), and the context is freed.
@@ -489,9 +497,9 @@ A discarded context's fragments leave as one MSDU with status
 ``DEFRAG_ERROR``, from the first collected (``FIRST``) to the last
 (``LAST``). A discarded fragment leaves alone with the same status. Each
 discard sets ``IRQ_STATUS.DEFRAG_ERROR``. A context also expires when no
-fragment arrives: it is discarded within 512 cycles after its age reaches
-``DEFRAG_TIMEOUT``. A station delete discards the station's contexts with
-status ``FLUSHED``.
+fragment arrives: while the host takes every delivery beat, it is discarded
+within 512 cycles after its age reaches ``DEFRAG_TIMEOUT``. A station delete
+discards the station's contexts with status ``FLUSHED``.
 
 A complete MSDU leaves with the status that section 6 gives its sequence
 number, on every fragment. Fragments do not mark the scoreboard, because the
@@ -532,10 +540,13 @@ record that the radio handed over in or before the cycle of the query's
 handshake. The answer's ``SSN`` is ``ws``, and bit ``k`` of the bitmap is set
 when ``k < W`` and ``ws + k`` is recorded. A query for a session without a
 context gets status ``NO_CONTEXT``, ``SSN`` 0 and a bitmap of zeros of the
-size asked. Queries of one radio are answered in order. The header beat is
-valid within 64 cycles of the query's handshake, and the bitmap beats follow
-one per cycle while ``i_ans_tready`` is high, whatever the delivery port and
-the other radios do.
+size asked. Queries of one radio are answered in order, one at a time: a
+radio's next query is accepted once the last beat of the previous answer has
+left. The header beat is valid within 64 cycles of the query's handshake, and
+the bitmap beats follow one per cycle while ``i_ans_tready`` is high, whatever
+the delivery port and the other radios do. While a scoreboard reads the
+bitmap for an answer, its radio's input takes no record, for at most
+``10 + SIZE / 64`` cycles after the query's handshake.
 
 9. Commands
 ===========
@@ -715,13 +726,15 @@ Counters are kept per station for each TID and for the non-QoS class, 32
 bits wide and wrapping. ``RECEIVED`` counts every valid MPDU record, each
 fragment included. ``DELIVERED``, ``DUPLICATE``, ``OLD``, ``NO_SPACE`` and
 ``DEFRAG_ERROR`` count the descriptors that leave with that status, and
-``SKIPPED`` adds their ``SKIP`` fields. The row is that of the descriptor's
-station, and its TID for QoS data or the non-QoS class otherwise. ``FLUSHED``
-descriptors are not counted. The counters are cleared by the reset sweep
-only.
+``SKIPPED`` adds their ``SKIP`` fields, those of ``FLUSHED`` descriptors
+included. The row is that of the descriptor's station, and its TID for QoS
+data or the non-QoS class otherwise. ``FLUSHED`` descriptors are not counted
+otherwise. The counters are cleared by the reset sweep only.
 
 A write of ``CNT_SEL`` takes a copy of the row, which the ``CNT_*`` registers
-then read, and completes once the copy is taken, within 8 cycles. The copy
+then read, and completes once the copy is taken. It takes 8 cycles or fewer
+when the input and the delivery port each leave at least one cycle in eight
+without an event, and otherwise waits for such cycles. The copy
 contains every event of a record or descriptor whose handshake was at least
 16 cycles before the write's completion, and none after it. A write with
 ``TIDX`` above 8 or ``STA`` not below 1,024 is refused with ``PSLVERR``.
@@ -785,3 +798,6 @@ page or context, with their outcome.
      - The context is discarded first (section 7, step 1)
    * - Agreement add while a delete of the session is busy
      - Refused with ``PSLVERR``, because one command runs at a time
+   * - A query and an agreement delete or station delete of its session
+     - A query accepted while the command is busy may be answered from the
+       context or with ``NO_CONTEXT``. Later queries get ``NO_CONTEXT``.
