@@ -164,8 +164,9 @@ frame is a fragment when ``MORE`` is set or ``FN`` is not zero. Only ``STA``,
 3.2 Delivery record
 -------------------
 
-Every MPDU record leaves the delivery port exactly once, as one 128-bit
-record. BlockAckReq records never leave. The fields are listed in the table
+Every record that is not a BlockAckReq leaves the delivery port exactly
+once, as one 128-bit record. A record of a reserved ``KIND`` is handled as an
+invalid MPDU record. BlockAckReq records never leave. The fields are listed in the table
 below. ``SN``, ``FN``, ``STA``, ``TID``, ``QOS``, ``MGMT``, ``MORE``,
 ``RETRY``, ``LEN`` and ``ADDR`` are those of the receive record.
 
@@ -318,8 +319,8 @@ Registers return to their reset values.
 5.1 Validation
 --------------
 
-A record is invalid, and an MPDU record leaves at once with status
-``INVALID``, when any of these hold:
+A record is invalid, and a record that is not a BlockAckReq leaves at once
+with status ``INVALID``, when any of these hold:
 
 - ``KIND`` is 2 or 3;
 - ``STA`` is not below ``NUM_STA``, or the station's bit of ``STA_EN`` is
@@ -378,7 +379,8 @@ without an agreement, are checked against a duplicate cache with one entry
 per station and TID and one per station for the non-QoS class. A record with
 ``RETRY`` set whose ``SN`` and ``FN`` equal those of its entry leaves at once
 with status ``DUPLICATE``. Every other such record writes its ``SN`` and
-``FN`` into the entry. Fragments are checked before they are collected, and
+``FN`` into the entry. An entry cleared by reset or a station delete matches
+no record. Fragments are checked before they are collected, and
 before a fragment without its reservation is refused. The entries are cleared
 after reset and by a station delete.
 
@@ -527,7 +529,8 @@ reservation. With ``d = (n - ws) mod 4096``:
 A move keeps the bits of sequence numbers that stay in the window and clears
 the others. A session without a context gets one on its first such record,
 replacing the least recently used context of the radio that no query is
-answering. Every update and every query of a context counts as a use. An
+reading. A query reads its context from its handshake until its bitmap has
+been read, which is at most ``10 + SIZE / 64`` cycles. Every update and every query of a context counts as a use. An
 MPDU starts the new context at ``ws = n - W + 1`` with only its bit set, and
 a BlockAckReq at ``ws = n`` with no bit set. An agreement delete and a
 station delete free the contexts of their sessions on every radio.
@@ -760,7 +763,9 @@ tests that measure them are given in the README.
    * - In-order latency
      - An MPDU at its window start, or of a session without an agreement,
        that is not a fragment, leaves within 32 cycles of its handshake when
-       no release of its session is queued and the host takes every beat
+       no release of its session is queued and the host takes every beat,
+       plus one cycle for each descriptor handed over before it that has
+       not left the delivery port when it is handed over
    * - Reorder timeout
      - Section 6.5
    * - Reset sweep

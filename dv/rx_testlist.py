@@ -24,7 +24,25 @@ RX_TESTS += []
 # Top level
 # ============================================================================
 
-RX_TESTS += []
+RX_TESTS += [
+    rx_top_test("rx_top_smoke", "test_rx_smoke"),
+    rx_top_test("rx_top_smoke_random_init", "test_rx_smoke", seed=2, random_init=True),
+    rx_top_test("rx_top_reorder", "test_rx_reorder", seed=3),
+    rx_top_test("rx_top_timeout", "test_rx_timeout", seed=4),
+    rx_top_test("rx_top_commands", "test_rx_commands", seed=5),
+    rx_top_test("rx_top_fragments", "test_rx_fragments", seed=6),
+    rx_top_test("rx_top_input", "test_rx_input", seed=7),
+    rx_top_test("rx_top_no_space", "test_rx_no_space", seed=8, timeout=900),
+    rx_top_test("rx_top_traffic", "test_rx_traffic", seed=9),
+    rx_top_test("rx_top_scoreboard", "test_rx_scoreboard", seed=10),
+    rx_top_test("rx_top_registers", "test_rx_registers", seed=11),
+    rx_top_test("rx_top_registers_random_init", "test_rx_registers", seed=12,
+                random_init=True),
+    rx_top_test("rx_top_reset", "test_rx_reset", seed=13, random_init=True),
+    rx_top_test("rx_top_random", "test_rx_random", seed=14, timeout=900),
+    rx_top_test("rx_top_random_seed2", "test_rx_random", seed=15, timeout=900,
+                random_init=True),
+]
 
 # ============================================================================
 # Targets and review findings

@@ -478,7 +478,7 @@ module aud_rx_csr
       .WIDTH(N_TID)
   ) u_agreements (
       .i_clk  (i_clk),
-      .i_en   (table_en),
+      .i_en   (table_en && i_rst_n),
       .i_we   (table_we),
       .i_addr (table_addr),
       .i_wdata(table_wdata),

@@ -235,15 +235,17 @@ module aud_rx_csr_cnt
   logic              rcv_fwd1_r;
   logic              rcv_fwd2_r;
 
+  // RAM ports are idle in reset, because the sweep row and the queues are
+  // unknown until the first reset edge has acted.
   aud_ram_1r1w #(
       .DEPTH(N_CROW),
       .WIDTH(CNT_W)
   ) u_rcv_ram (
       .i_clk    (i_clk),
-      .i_rd_en  (rcv_issue.valid),
+      .i_rd_en  (rcv_issue.valid && i_rst_n),
       .i_rd_addr(rcv_issue.row),
       .o_rd_data(rcv_rd_data),
-      .i_wr_en  (rcv_wr_en),
+      .i_wr_en  (rcv_wr_en && i_rst_n),
       .i_wr_addr(rcv_wr_row),
       .i_wr_data(rcv_wr_data)
   );
@@ -309,10 +311,10 @@ module aud_rx_csr_cnt
       .WIDTH(BEAT_W)
   ) u_beat_ram (
       .i_clk    (i_clk),
-      .i_rd_en  (beat_issue.valid),
+      .i_rd_en  (beat_issue.valid && i_rst_n),
       .i_rd_addr(beat_issue.beat.row),
       .o_rd_data(beat_rd_data),
-      .i_wr_en  (beat_wr_en),
+      .i_wr_en  (beat_wr_en && i_rst_n),
       .i_wr_addr(beat_wr_row),
       .i_wr_data(beat_wr_data)
   );

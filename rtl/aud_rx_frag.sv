@@ -43,7 +43,7 @@ module aud_rx_frag
     output disc_t o_disc,
 
     // No fragment or completed MSDU inside
-    output logic  o_idle
+    output logic o_idle
 );
 
   // ==========================================================================

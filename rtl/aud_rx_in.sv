@@ -319,6 +319,7 @@ module aud_rx_in
       .o_frag_valid (o_frag_valid),
       .i_frag_ready (i_frag_ready),
       .o_frag_rec   (o_frag_rec),
+      .i_frag_idle  (i_frag_idle),
       .o_rcv_valid  (o_rcv_valid),
       .o_rcv_sta    (o_rcv_sta),
       .o_rcv_tidx   (o_rcv_tidx),

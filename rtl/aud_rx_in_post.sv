@@ -27,6 +27,7 @@ module aud_rx_in_post
     output logic o_frag_valid,
     input  logic i_frag_ready,
     output rec_t o_frag_rec,
+    input  logic i_frag_idle,
 
     // Events
     output logic              o_rcv_valid,
@@ -260,6 +261,8 @@ module aud_rx_in_post
   // Output queues
   // ==========================================================================
 
+  logic              frag_wait_r;
+  logic [OUT_CW-1:0] older_r;
   logic              reo_push;
   logic              reo_full_unused;
   logic              reo_empty;
@@ -302,8 +305,41 @@ module aud_rx_in_post
       .o_count(frag_count)
   );
 
-  assign o_reo_valid  = !reo_empty;
+  assign o_reo_valid  = !reo_empty && (!frag_wait_r || older_r != '0);
   assign o_frag_valid = !frag_empty;
+
+  // Hold after a last fragment
+  // The MSDU that a last fragment may complete reaches the session pipeline
+  // through the fragment unit, which takes longer than the direct path, so
+  // records for the session pipeline wait until the fragment unit is empty
+  // to keep the MSDU ahead of later records of its session. Records queued
+  // before the fragment still leave.
+  logic last_frag_push;
+  logic reo_pop;
+
+  assign last_frag_push = frag_push && !out.is_cmd && !out.desc.more;
+  assign reo_pop        = o_reo_valid && i_reo_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frag_wait_r <= 1'b0;
+      older_r     <= '0;
+    end else if (last_frag_push) begin
+      frag_wait_r <= 1'b1;
+      if (!frag_wait_r) begin
+        older_r <= reo_count - OUT_CW'(reo_pop);
+      end else if (reo_pop && older_r != '0) begin
+        older_r <= older_r - 1'b1;
+      end
+    end else begin
+      if (frag_empty && i_frag_idle) begin
+        frag_wait_r <= 1'b0;
+      end
+      if (reo_pop && older_r != '0) begin
+        older_r <= older_r - 1'b1;
+      end
+    end
+  end
 
   // Room for one more record on top of the queue and the records in flight
   // that may go there

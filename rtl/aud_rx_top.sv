@@ -101,6 +101,7 @@ module aud_rx_top
   logic                             grp_valid;
   logic                             grp_ready;
   grp_t                             grp;
+  logic                             frag_idle;
   logic                             disc_valid;
   logic                             disc_ready;
   disc_t                            disc;
@@ -200,6 +201,7 @@ module aud_rx_top
       .o_frag_valid         (frag_rec_valid),
       .i_frag_ready         (frag_rec_ready),
       .o_frag_rec           (frag_rec),
+      .i_frag_idle          (frag_idle),
       .o_rcv_valid          (rcv_valid),
       .o_rcv_sta            (rcv_sta),
       .o_rcv_tidx           (rcv_tidx),
@@ -260,7 +262,8 @@ module aud_rx_top
       .o_grp            (grp),
       .o_disc_valid     (disc_valid),
       .i_disc_ready     (disc_ready),
-      .o_disc           (disc)
+      .o_disc           (disc),
+      .o_idle           (frag_idle)
   );
 
   // ==========================================================================

@@ -1,0 +1,2 @@
+-f rtl/aud_rx_top.f
+dv/rx_top/tb_aud_rx_top.sv
