@@ -468,9 +468,11 @@ gap, with the time at which that frame was held.
 Descriptors of one session, including those that leave with an error status,
 leave the delivery port in the order in which the session's records were
 processed, and every release comes out in sequence order. The order between
-descriptors of different sessions is free. Invalid records and discarded
-fragments (section 7) leave in an order that is free with respect to every
-other descriptor.
+descriptors of different sessions is free. Invalid records, and fragments
+that leave a defragmentation context on their own or as a discarded context
+(status ``DUPLICATE``, ``DEFRAG_ERROR`` or ``FLUSHED`` in section 7), leave in
+an order that is free with respect to every other descriptor. A complete
+MSDU made of fragments keeps its place among the records of its session.
 
 7. Fragments
 ============
