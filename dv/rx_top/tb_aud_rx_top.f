@@ -1,2 +1,3 @@
 -f rtl/aud_rx_top.f
 dv/rx_top/tb_aud_rx_top.sv
+-f dv/cover/aud_rx_cover.f

@@ -177,4 +177,35 @@ module tb_aud_rx_top;
       .o_irq       (irq)
   );
 
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+
+  aud_rx_cover u_cover (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_rx_tvalid (rx_tvalid),
+      .i_rx_tready (rx_tready),
+      .i_rx_tdata  (rx_tdata),
+      .i_qry_valid (qry_valid),
+      .i_qry_ready (qry_ready),
+      .i_ans_tvalid(ans_tvalid),
+      .i_ans_tready(ans_tready),
+      .i_ans_tdata (ans_tdata),
+      .i_ans_tlast (ans_tlast),
+      .i_dlv_tvalid(dlv_tvalid),
+      .i_dlv_tready(dlv_tready),
+      .i_dlv_tdata (dlv_tdata),
+      .i_psel      (apb_psel),
+      .i_penable   (apb_penable),
+      .i_pwrite    (apb_pwrite),
+      .i_paddr     (apb_paddr),
+      .i_pwdata    (apb_pwdata),
+      .i_pstrb     (apb_pstrb),
+      .i_pready    (apb_pready),
+      .i_prdata    (apb_prdata),
+      .i_pslverr   (apb_pslverr),
+      .i_irq       (irq)
+  );
+
 endmodule

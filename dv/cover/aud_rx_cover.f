@@ -1,0 +1,1 @@
+dv/cover/aud_rx_cover.sv
