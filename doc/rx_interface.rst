@@ -766,8 +766,9 @@ tests that measure them are given in the README.
      - An MPDU at its window start, or of a session without an agreement,
        that is not a fragment, leaves within 32 cycles of its handshake when
        no release of its session is queued and the host takes every beat,
-       plus one cycle for each descriptor handed over before it that has
-       not left the delivery port when it is handed over
+       whatever other sessions release. One cycle is added for each
+       descriptor that leaves at once, handed over before it, that has not
+       left the delivery port when it is handed over.
    * - Reorder timeout
      - Section 6.5
    * - Reset sweep

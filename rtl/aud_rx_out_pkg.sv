@@ -8,9 +8,12 @@ package aud_rx_out_pkg;
 
   // Release tickets: the live ones never span more than the release queue
   // plus the release reads in flight, well inside half the ticket space.
-  localparam int TICKET_W = 5;
+  localparam int TICKET_W = 8;
 
-  localparam int REL_DEPTH = 4;
+  // Deep enough for the steps of two window moves at 1,024, so that the
+  // session pipeline does not stall behind a long release and in-order
+  // frames of other sessions keep flowing.
+  localparam int REL_DEPTH = 36;
 
   typedef enum logic [1:0] {
     SRC_DIR  = 2'd0,
