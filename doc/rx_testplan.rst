@@ -20,8 +20,10 @@ frames, the page and slot counts, the duplicate cache, the defragmentation
 contexts, the scoreboard contexts of each radio with their order of last
 use, the counters and the interrupt events. For every record it computes
 the descriptors that must leave and appends them to the queue of their
-session, or to a pool of free order for invalid records and discarded
-fragments.
+session, or to a pool of free order for invalid records and for fragments
+that leave a defragmentation context alone or as a discarded context. A
+complete MSDU made of fragments joins its session's queue when its last
+fragment is processed.
 
 The environment, ``dv/rx_tb/env.py`` (class ``RxEnv``), drives the three
 receive inputs and the delivery and answer ports with ``cocotbext-axi``
@@ -38,17 +40,18 @@ it took place. Events are applied in the order given in the table below.
      - Event
      - Rule of the specification
    * - 1
+     - Completed write of ``NUM_STA`` or ``STA_EN``
+     - Records of the same cycle may be checked against either value
+       (section 5.1)
+   * - 2
      - Receive handshake
      - Scoreboard updated at the handshake (section 8.1)
-   * - 2
+   * - 3
      - Query handshake
      - The answer includes records of the same cycle (section 13)
-   * - 3
-     - Completed register access
-     - A command follows the records of its cycle (section 9)
    * - 4
-     - Last answer beat
-     - The context is no longer under a query
+     - Other completed register access
+     - A command follows the records of its cycle (section 9)
 
 1.2 Checks
 ----------
@@ -58,23 +61,32 @@ session's queue when it arrives, including ``FIRST``, ``LAST``, ``SKIP``,
 ``RADIO``, the reserved bits and ``o_dlv_tlast``. The descriptors of one MSDU
 must follow each other with no other descriptor between them. A descriptor
 that matches no expected one, or that leaves a second time, fails the test.
-``RxEnv.drain`` ends a test only when every MPDU record handed over has left
-once and the model expects nothing more.
+``RxEnv.drain`` ends a test only when every record handed over, other than a
+BlockAckReq, has left once and the model expects nothing more.
 
 Every answer is compared with the scoreboard of its radio as it stood at the
 query's handshake. The header must echo the query, the beat count must be
 ``1 + SIZE / 64`` with ``o_ans_tlast`` on the last beat, the header must come
 within 64 cycles of the handshake and the bitmap beats one per cycle, unless
-the test held ``i_ans_tready`` low. The handshake and delivery cycles of
-every record are kept, and ``RxEnv.check_latency`` holds chosen in-order
-frames to the bound of 32 cycles.
+the test held ``i_ans_tready`` low. A radio must not take a query before the
+last beat of its previous answer has left.
+
+The handshake and delivery cycles of every record are kept. An in-order
+frame, as defined in section 12 of the specification, must leave within 32
+cycles plus its backlog, which is the number of descriptors of earlier
+records that are due to leave and have not left at its handshake.
+``RxEnv.check_latency`` applies the bound to chosen frames, and with
+``RxEnv.latency_check`` set it applies to every in-order frame whose host
+was ready from its handshake to its delivery.
 
 Every register access is checked by the model. Writes are compared with the
 refusals of sections 9, 10 and 11 and reads with the stored value, the reset
 value or a range. Counters are read after a write of ``CNT_SEL`` and must
 include each event at least 16 cycles older than the write's completion and
-none after it. ``IRQ_STATUS`` must hold every bit whose event came after the
-last clear and at least 64 cycles before the read, and no bit without an
+none after it. A write of ``CNT_SEL`` must complete within 8 cycles when no
+record was taken and no descriptor delivered from 16 cycles before the
+access to its end. ``IRQ_STATUS`` must hold every bit whose event came after
+the last clear and at least 64 cycles before the read, and no bit without an
 event.
 
 1.3 Timing allowances
@@ -113,6 +125,10 @@ actions. The model allows for them with the values in the table below.
    * - Interrupt status
      - 64
      - Event to a bit that must read 1
+   * - Scoreboard read by a query
+     - ``10 + SIZE / 64``
+     - After the query's handshake. The context may not be replaced in this
+       time, and the radio's input may pause only in it.
 
 1.4 Cases left to the tests
 ---------------------------
@@ -126,8 +142,11 @@ than a design failure. The tests keep clear of these cases as follows.
   well before it. The random test sends in bursts shorter than the shortest
   timeout and waits for every timeout between bursts.
 - A fragment whose context may have expired, by the same rule.
-- A record handed over in the two cycles after a write of ``NUM_STA`` or
-  ``STA_EN`` that the write changes the outcome of.
+- A record handed over in the cycle in which a write of ``NUM_STA`` or
+  ``STA_EN`` completes, or in the two cycles after it, whose outcome the
+  write changes.
+- A scoreboard context that would be replaced while a query may still be
+  reading it, or in the cycle of a query of its session.
 - A record of a session on another radio than its previous record, within
   256 cycles of it or with a host stall between them, because the order
   between radios is free (section 5.2). ``RxEnv.drain`` and a settled
@@ -157,28 +176,26 @@ the table below. Each is listed as a question to the designers.
 
    * - Point
      - Reading
-   * - Records of ``KIND`` 2 or 3
-     - Counted as invalid, but they are not MPDU records and do not leave
    * - ``FIRST`` and ``LAST`` of a descriptor that leaves alone
-     - Both set, for an invalid record, a discarded fragment, a ``NO_SPACE``
-       fragment and a ``DUPLICATE`` fragment
-   * - A duplicate cache entry after reset or a station delete
-     - Empty, so that a first frame with ``RETRY`` set is delivered
-   * - A ``NO_SPACE`` fragment without an agreement
-     - It still writes its duplicate cache entry (section 5.4)
+     - Both set, for an invalid record (a reserved ``KIND`` included), a
+       discarded fragment, a ``NO_SPACE`` fragment and a ``DUPLICATE``
+       fragment
    * - Scoreboard use by a record that changes nothing
      - An old MPDU or a BlockAckReq at or before ``ws`` counts as a use
    * - ``SKIP`` of the fragments of a context flushed by a station delete
      - 0, because the agreements are deleted before the contexts
-   * - ``SKIPPED`` of ``FLUSHED`` descriptors
-     - Either counted (section 6.3) or not (section 11)
-   * - Order of a flushed context against the session's held frames
-     - Free, as for discarded fragments
-   * - A context under a query
-     - From the query handshake to the last answer beat
-   * - Records of two radios handed over in one cycle
-     - Allowed (section 13), although section 5.2 gives one record per
-       cycle in total
+   * - Place of a complete MSDU among its session's records (section 6.6)
+     - That of its last fragment, where section 7 hands it on as one MPDU
+   * - A retried fragment found in the duplicate cache
+     - Its ``DUPLICATE`` keeps its session's order, because section 6.6 frees
+       only the outcomes of section 7
+   * - Descriptors that lengthen the in-order bound (section 12)
+     - Those due to leave at the frame's handshake. Frames held for
+       reordering or collected as fragments are not counted.
+   * - Pause of a radio's input during a query (section 8.2)
+     - It lies within the read of section 8.1, which ends by ``10 + SIZE /
+       64`` cycles after the handshake. A pause of that length that starts
+       later is not taken as allowed.
 
 2. Core tests
 =============
@@ -230,15 +247,18 @@ wrapper in two states from random values.
      - 6
      - ``test_rx_fragments`` (2)
      - Rules 2 to 6 of section 7 without an agreement, for the non-QoS
-       class and under an agreement (held, repeated and old MSDUs), 64
-       contexts in use with the 65th key refused, expiry, and a fragment
-       after its context's timeout
+       class and under an agreement (held, repeated and old MSDUs), a
+       retried fragment 0, a fragment 0 sent twice, a complete MSDU
+       followed at once by a record of its session, 64 contexts in use with
+       the 65th key refused, expiry, and a fragment after its context's
+       timeout
    * - ``rx_top_input``
      - 7
      - ``test_rx_input`` (2)
      - Duplicate cache per station and TID and for the non-QoS class,
-       every kind of invalid record, ``INVALID_COUNT``, ``o_irq`` and a
-       change of ``NUM_STA``
+       every kind of invalid record, records of reserved kinds leaving as
+       ``INVALID``, ``INVALID_COUNT``, ``o_irq`` and a change of
+       ``NUM_STA``
    * - ``rx_top_no_space``
      - 8
      - ``test_rx_no_space``
@@ -254,15 +274,19 @@ wrapper in two states from random values.
    * - ``rx_top_scoreboard``
      - 10
      - ``test_rx_scoreboard`` (2)
-     - Replacement of the least recently used context, a context under a
-       waiting answer passed over, every bitmap size against every window
-       size, moves, ``NO_CONTEXT`` answers and contexts freed by a delete
+     - Replacement of the least recently used context, including one whose
+       answer is held back after its bitmap was read, every bitmap size
+       against every window size, moves, ``NO_CONTEXT`` answers, contexts
+       freed by a delete, and the pause of a radio's input while queries of
+       every size read its scoreboard
    * - ``rx_top_registers``, ``rx_top_registers_random_init``
      - 11, 12
      - ``test_rx_registers`` (2)
      - Reset values, read-write and read-only registers, limits, partial
        strobes, unlisted addresses, wait states, ``PPROT``, ``TIME``,
-       counter rows, space registers, ``CMD_BUSY`` and each interrupt source
+       counter rows, counter copies taken while records arrive at half and
+       at the full rate, space registers, ``CMD_BUSY`` and each interrupt
+       source
    * - ``rx_top_reset``
      - 13
      - ``test_rx_reset`` (2)
@@ -274,8 +298,11 @@ wrapper in two states from random values.
      - ``test_rx_random``
      - About 3,000 records from 21 senders in 20 bursts, with losses,
        resends, duplicates, old frames, jumps, BlockAckReqs, fragments with
-       faults, invalid records, queries, an agreement replaced every fourth
-       burst, senders moved between radios, and host backpressure
+       faults (a missing, a retried or a retried first fragment), invalid
+       records of every kind, queries, an agreement replaced every fourth
+       burst, senders moved between radios, and host backpressure. Every
+       in-order frame is held to the bound of section 12 while the host is
+       ready.
 
 2.2 Run time
 ------------
@@ -283,9 +310,9 @@ wrapper in two states from random values.
 The core set simulates some 400,000 cycles, which take about three and a
 half minutes on the event simulator run one test at a time. Nearly half of
 that is the reset sweep of 9,300 cycles that starts each of the 21 cocotb
-tests. A test that stops taking records and delivering descriptors for
-20,000 cycles, with the host not stalled by the test, fails at once rather
-than at its watchdog.
+tests. A test in which records are offered or descriptors are due, but no
+record is taken and no descriptor delivered for 20,000 cycles with the host
+not stalled by the test, fails at once rather than at its watchdog.
 
 3. Targets
 ==========
@@ -459,11 +486,14 @@ windows of 1,024. The settings are given in the table below.
      - Setting of the bound
    * - Length
      - Until every background session has released its window four times
+     - Two runs and two moves of each window
 
 The test passes when every probe MPDU leaves within 32 cycles of its
 handshake and at least a quarter of the probe MPDUs waited while a
 background release was being delivered, which shows that the case was
-reached. It reports the latest probe and the share that met a release.
+reached. It reports the latest probe, the share that met a release, and the
+probes later than the bound of section 12 with its allowance of one cycle
+per descriptor due ahead of them.
 
 3.4 Reorder timeout
 -------------------
@@ -594,3 +624,142 @@ it checks beyond the reference model.
      - The first gap is skipped at its timeout, the retry is delivered as
        ``DELIVERED``, and without it the second gap is skipped by its own
        frame's time.
+
+5. Cover points
+===============
+
+The cover points are held in ``dv/cover/aud_rx_cover.sv``, which the
+testbench wrapper ``dv/rx_top/tb_aud_rx_top.sv`` instantiates, so they run in
+every top-level test. The module watches only the ports of ``aud_rx_top`` and
+decodes records, answers and register accesses from the port data by the
+formats of the specification. ``make coverage`` fails when a point is not hit
+in the merged coverage of the regression.
+
+Two states are seen at the ports only indirectly. A command is taken as busy
+from an accepted write of ``CMD`` until a read of ``STATUS`` returns
+``CMD_BUSY`` clear, which is how the testbench waits for a command. The reset
+sweep is taken as running from reset until a receive or query port is ready
+or ``STATUS`` reads ``INIT_DONE`` set.
+
+The points are listed in the table below with the test that is expected to
+hit each. Where several tests hit a point, the test named is the one written
+for the case.
+
+.. list-table:: Cover points
+   :header-rows: 1
+   :widths: 30 48 22
+
+   * - Label
+     - Event
+     - Test
+   * - ``c_rx_st_delivered``
+     - Descriptor taken with status ``DELIVERED``
+     - ``rx_top_smoke``
+   * - ``c_rx_st_duplicate``
+     - Descriptor taken with status ``DUPLICATE``
+     - ``rx_top_input``
+   * - ``c_rx_st_old``
+     - Descriptor taken with status ``OLD``
+     - ``rx_top_reorder``
+   * - ``c_rx_st_no_space``
+     - Descriptor taken with status ``NO_SPACE``
+     - ``rx_top_no_space``
+   * - ``c_rx_st_defrag_error``
+     - Descriptor taken with status ``DEFRAG_ERROR``
+     - ``rx_top_fragments``
+   * - ``c_rx_st_flushed``
+     - Descriptor taken with status ``FLUSHED``
+     - ``rx_top_commands``
+   * - ``c_rx_st_invalid``
+     - Descriptor taken with status ``INVALID``
+     - ``rx_top_input``
+   * - ``c_rx_first_only``
+     - Descriptor with ``FIRST`` set and ``LAST`` clear, the start of a
+       fragment group
+     - ``rx_top_fragments``
+   * - ``c_rx_skip``
+     - ``DELIVERED`` descriptor with a nonzero ``SKIP``
+     - ``rx_top_timeout``
+   * - ``c_rx_skip_flushed``
+     - ``FLUSHED`` descriptor with a nonzero ``SKIP``
+     - ``rx_top_commands``
+   * - ``c_rx_release_run``
+     - Four ``DELIVERED`` descriptors in a row, each a whole QoS MSDU of one
+       session and each one sequence number above the one before. Frames
+       that arrive in order give the same pattern, because the ports do not
+       tell the two apart.
+     - ``rx_top_reorder``
+   * - ``c_rx_sn_wrap``
+     - ``DELIVERED`` QoS descriptor with ``SN`` 0 whose session's previous
+       ``DELIVERED`` descriptor had ``SN`` 4,095
+     - ``rx_top_reorder``
+   * - ``c_rx_dlv_stall_answer``
+     - Last beat of an answer taken after the delivery port has held a beat
+       without ``i_dlv_tready`` for 100 cycles or more
+     - ``rx_review_rx04``
+   * - ``c_rx_ans_size_64``
+     - Complete answer with size code 0
+     - ``rx_top_scoreboard``
+   * - ``c_rx_ans_size_256``
+     - Complete answer with size code 1
+     - ``rx_top_scoreboard``
+   * - ``c_rx_ans_size_512``
+     - Complete answer with size code 2
+     - ``rx_top_scoreboard``
+   * - ``c_rx_ans_size_1024``
+     - Complete answer with size code 3
+     - ``rx_top_scoreboard``
+   * - ``c_rx_ans_no_context``
+     - Answer header with status ``NO_CONTEXT``
+     - ``rx_top_scoreboard``
+   * - ``c_rx_ans_late_bits``
+     - Nonzero bitmap beat after the first bitmap beat of an answer
+     - ``rx_top_scoreboard``
+   * - ``c_rx_kind_mpdu``
+     - Record taken with ``KIND`` 0
+     - ``rx_top_smoke``
+   * - ``c_rx_kind_bar``
+     - Record taken with ``KIND`` 1
+     - ``rx_top_reorder``
+   * - ``c_rx_kind_2``
+     - Record taken with the reserved ``KIND`` 2
+     - ``rx_top_input``
+   * - ``c_rx_kind_3``
+     - Record taken with the reserved ``KIND`` 3
+     - ``rx_top_input``
+   * - ``c_rx_qry_with_record``
+     - Query and record of one radio taken in the same cycle
+     - ``rx_target_answer``
+   * - ``c_rx_three_radios``
+     - Records of all three radios taken in the same cycle
+     - ``rx_top_traffic``
+   * - ``c_rx_first_record``
+     - First record taken after a reset
+     - ``rx_top_smoke``
+   * - ``c_rx_cmd_record_wait``
+     - Record offered with ``o_rx_tready`` low within 4 cycles after an
+       accepted write of ``CMD``
+     - ``rx_top_commands``
+   * - ``c_rx_err_cmd_busy``
+     - Write of ``CMD`` with a nonzero ``OP`` and full strobes refused while
+       a command is busy
+     - ``rx_top_commands``
+   * - ``c_rx_err_pstrb``
+     - Write to a listed register with ``PSTRB`` other than 0xF refused
+     - ``rx_top_registers``
+   * - ``c_rx_err_unlisted``
+     - Access to an unlisted or unaligned address refused
+     - ``rx_top_registers``
+   * - ``c_rx_err_value``
+     - Write with full strobes to a listed register other than ``CMD``
+       refused after the sweep, so for a value outside its limits
+     - ``rx_top_registers``
+   * - ``c_rx_err_sweep``
+     - Write of ``CMD`` or ``CNT_SEL`` refused during the reset sweep
+     - ``rx_top_reset``
+   * - ``c_rx_irq_rise``
+     - ``o_irq`` rises
+     - ``rx_top_registers``
+   * - ``c_rx_reset_dlv_valid``
+     - ``i_rst_n`` falls while ``o_dlv_tvalid`` is high
+     - ``rx_top_reset``
