@@ -13,7 +13,7 @@ JOBS      ?= $(shell nproc)
 FILELISTS := $(sort $(wildcard rtl/aud_*.f))
 PRIM_TOPS := aud_ram_sp aud_ram_1r1w aud_fifo
 WAIVERS   := $(wildcard rtl/lint/*.vlt)
-MODELS    := dv/macros/asap7_macro_models.sv
+MACRO_FILES := dv/macros/asap7_macro_models.sv
 
 .PHONY: all lint test soak elab model formal synth pnr gate mutants coverage clean
 
@@ -35,9 +35,9 @@ lint:
 	    $(VERILATOR) --lint-only --quiet -Wall $(WAIVERS) --top-module $$top -f $$list \
 	      || status=1; \
 	    $(VERILATOR) --lint-only --quiet -Wall $(WAIVERS) --top-module $$top -DAUD_RAM_MACROS \
-	      $(MODELS) -f $$list || status=1; \
+	      $(MACRO_FILES) -f $$list || status=1; \
 	    $(SLANG) -q --error-limit 20 -Werror --top $$top -f $$list || status=1; \
-	    $(SLANG) -q --error-limit 20 -Werror --top $$top -DAUD_RAM_MACROS $(MODELS) -f $$list \
+	    $(SLANG) -q --error-limit 20 -Werror --top $$top -DAUD_RAM_MACROS $(MACRO_FILES) -f $$list \
 	      || status=1; \
 	  done; \
 	done; exit $$status

@@ -14,7 +14,7 @@ The runner reads the environment variables below.
 ====================  ========================  ==================================
 Variable              Default                   Use
 ====================  ========================  ==================================
-``MODELS``            all three models          models to build and check
+``MODELS``            every model               models to build and check
 ``MODEL_BUILD``       ``build/model``           build folder
 ``MODEL_THREADS``     every hardware thread     checker threads
 ``MODEL_TIME_LIMIT``  300                       limit per model in seconds
