@@ -292,3 +292,94 @@ DR-12, DR-19 and DR-24 are superseded in this way.
      - Text brought in line. Lanes release no expired frame, so that reason
        and that count go
      - Specification text, ``doc/interface.rst`` sections 5 and 7
+
+5. Review of the receive engine plan
+====================================
+
+The plan of Aoudad-RX was reviewed before its design work by two readers, one
+on ordinary operation and budgets and one on limits, errors and mode changes.
+Findings that both made are merged. Their findings are listed below, with the
+test entry of ``dv/rx_testlist.py`` or ``dv/rx_testlist_targets.py`` that
+covers each.
+
+.. list-table:: Receive engine plan findings
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RX-01
+     - A release entry named page positions and the output unit read their
+       slot numbers later. At a window of 1,024 a frame that moves the window
+       lands on a just-released position and overwrites its slot number, so
+       one descriptor is lost and another leaves twice. Two entries on one
+       page both see an empty mask and free the page twice.
+     - serious
+     - The release step reads the slot numbers it releases and carries them
+       in the entry, and the step that empties a page unmaps and frees it
+     - ``rx_review_rx01``
+   * - RX-02
+     - With 10% loss and A-MPDUs of 64, about three quarters of the frames
+       after the first loss wait for the session's next A-MPDU. With 1,024
+       sessions taking turns about 50,000 frames are held against 16,384
+       slots, and two thirds are dropped for lack of space.
+     - serious
+     - 32,768 slots and 4,096 pages, and a throughput target whose setting
+       states that 64 sessions receive at once on each radio
+     - ``rx_target_throughput``, ``rx_review_rx02``
+   * - RX-03
+     - Direct deliveries queued behind release entries of other sessions in
+       one output queue, so an in-order frame waited behind a 63-frame
+       release or about 1,000 cycles behind a window move at 1,024
+     - serious
+     - Separate direct and release queues, and a direct entry waits only for
+       release entries of its own session
+     - ``rx_target_latency``, ``rx_review_rx03``
+   * - RX-04
+     - A BlockAck query entered the session pipeline behind the MPDUs of its
+       PPDU. With the delivery port stalled the pipeline stops, and no answer
+       comes within SIFS.
+     - serious
+     - Per-radio scoreboards with partial state, updated at the input
+       handshake, answer queries on their own port
+     - ``rx_target_answer``, ``rx_review_rx04``
+   * - RX-05
+     - A window move released every held position below the new start. In
+       the modulo-1,024 page map a frame held at the top of the new window
+       has a lower position and was released with the old ones, and the
+       moving frame takes the position of a frame the move releases.
+     - serious
+     - Positions are selected by the sequence number recovered from the
+       window start, and the release steps complete before the moving frame
+       is held
+     - ``rx_review_rx05``
+   * - RX-06
+     - Under an agreement the Ack of fragment 1 is lost and the originator
+       sends it again. The copy broke the order check, so the context and all
+       its fragments were discarded and the MSDU never entered the window.
+     - serious
+     - A fragment with retry set that repeats the context's last sequence
+       and fragment number leaves as a duplicate, and the context stays open
+     - ``rx_review_rx06``
+   * - RX-07
+     - A reset in mid-traffic restarted the free lists but left stale
+       agreements, held counts and pages in the session state, page maps,
+       station table and duplicate cache, so the first MPDU after reset
+       released descriptors that the host had already reclaimed
+     - serious
+     - Every unit clears its tables with an address sweep after reset while
+       every port holds ready low, and an agreement add clears the page map
+       and held count
+     - ``rx_review_rx07``
+   * - RX-08
+     - One reorder time per session. With one gap at time 0 and another at
+       0.9 T, skipping the first either skips the second 0.1 T after it
+       opened, so its retry is dropped as old, or makes older frames wait
+       almost 2 T.
+     - serious
+     - Each held frame keeps its arrival time, and the timeout follows the
+       first frame held behind the gap at the window start
+     - ``rx_review_rx08``

@@ -87,9 +87,10 @@ and one page at its handshake when ``free_slots`` minus the slots reserved and
 ``free_pages`` minus the pages reserved both exceed the reservations of that
 cycle. The record then carries ``resv``. The unit that disposes of a record
 pulses the matching ``*_resv_rel`` once for each reservation. A unit that
-takes a slot or page from the store releases the reservation in the same
-cycle as the take, so that the free count and the reserved count change on
-the same edge. The fragment unit releases the slot reservation of each
+takes a slot or page from the store releases the reservation in the cycle of
+the take or later, never earlier, so that the free count never drops below
+the reserved count. The session pipeline releases it one cycle after the
+take, which keeps the release off its decision path. The fragment unit releases the slot reservation of each
 fragment it stores, and the page reservation of every fragment except a last
 fragment that completes an MSDU. That page reservation travels with the
 completed MSDU (``grp_t.resv``) and is released by the session pipeline.
@@ -130,3 +131,1086 @@ after reset and raise ``o_init_done``. The top level gives the AND of the
 three to every unit as ``i_init_done``. Until then ``aud_rx_in`` holds every
 ``o_rx_tready`` low, ``aud_rx_score`` holds ``o_qry_ready`` low and
 ``aud_rx_csr`` refuses commands and counter selections.
+
+3. Descriptor store
+===================
+
+``aud_rx_store`` holds the descriptors, arrival times and fragment links of
+the 32,768 slots, the masks and slot numbers of the 4,096 reorder pages, and
+the free lists of both. Every array sits behind ``aud_ram_1r1w``, so a read
+returns its word two cycles after the request, a read issued in the cycle
+after a write sees the new word, and a read in the cycle of a write to the
+same address returns the old word. No port forwards. Nothing is cleared after
+reset, because a slot or page is always written before it is read.
+
+3.1 Arrays
+----------
+
+The arrays of the unit are listed below. In the ASAP7 build they map to 3,392
+register-file macros of 128 x 64, of which the page slots take 2,048.
+
+.. list-table:: Store arrays
+   :header-rows: 1
+   :widths: 18 22 30 30
+
+   * - Array
+     - Size
+     - Written by
+     - Read by
+   * - Descriptors
+     - 32,768 x 89
+     - Session pipeline, or the fragment unit in a cycle without a session
+       pipeline write
+     - Output unit, together with the link
+   * - Arrival times
+     - 32,768 x 16
+     - With the descriptor
+     - Session pipeline
+   * - Links
+     - 32,768 x 15
+     - Fragment unit
+     - Output unit
+   * - Page masks
+     - 4,096 x 64
+     - Session pipeline
+     - Session pipeline
+   * - Page slots
+     - 64 banks of 4,096 x 15
+     - Session pipeline, one position per write
+     - Session pipeline, all 64 positions per read
+   * - Recycled slots
+     - 32,768 x 15
+     - Slot frees
+     - Free-slot list
+   * - Recycled pages
+     - 4,096 x 12
+     - Page frees
+     - Free-page list
+
+3.2 Free lists
+--------------
+
+Each list hands out never-used entries from a fresh counter first and
+recycled entries after that. A free is a pulse and is always taken. It goes
+to a four-entry flop cache while the cache and the refills in flight leave
+room, and otherwise to the recycled FIFO in RAM, which refills the cache.
+
+Each offer port holds one prefetched entry in a register. A take consumes it
+in its cycle, and the register is refilled at the clock edge that ends that
+cycle when an entry is free. One register is refilled per cycle, and when
+both slot ports wait, the port not filled last goes first. The offer rates are
+listed below.
+
+.. list-table:: Offer rates
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Case
+     - Offer
+   * - One slot port, or the page port, taking in every cycle
+     - Offered again in the next cycle, one take per cycle
+   * - Both slot ports taking in every cycle
+     - One take per cycle in total, each port offered again within two
+       cycles
+   * - Entry freed in cycle t while no other entry is free
+     - Offered from cycle t + 2
+
+``o_free_slots`` and ``o_free_pages`` start at 32,768 and 4,096. Each take
+decrements and each free increments the count at the clock edge that ends its
+cycle, and an entry held in an offer register counts as free.
+
+3.3 Checks
+----------
+
+Assertions check that no port takes without an offer, that the two slot
+offers differ and are not in use, that no entry is freed while free (by a
+simulation-only ownership map), that each count equals the fresh, cached,
+recycled, in-flight and offered entries, that a free never finds the
+recycled FIFO full, and that a port is refilled within two cycles while free
+entries wait.
+
+4. Input
+========
+
+``aud_rx_in`` has one front end per radio, the reservation counts, a
+round-robin arbiter over the three radios and the register command, and a
+stage after the arbiter with the duplicate cache and the two output queues.
+Each front end keeps its own copy of the agreements, a single-port RAM of
+1,024 words of 24 bits that holds a valid bit and a window code for each TID
+of a station. The duplicate cache is a 1R1W RAM of 1,024 words of 153 bits,
+one per station, with nine entries of a valid bit, a sequence number and a
+fragment number (TIDX 0 to 7 for QoS data, 8 for the non-QoS class).
+
+4.1 Front ends
+--------------
+
+A record is checked in its handshake cycle (interface specification, section
+5.1) against the ``i_sta_en`` and ``i_num_sta`` of that cycle, and the same
+cycle reads the station's word of the agreement copy. Two cycles later the
+agreement, the reservation and the scoreboard update are decided, the record
+enters a four-entry queue towards the arbiter and the update enters a
+four-entry queue towards ``aud_rx_score``. A session has an agreement for a
+BlockAckReq, or for an MPDU with ``QOS`` set, whose TID entry is valid.
+``o_rx_tready[r]`` is high when all of the following hold:
+
+- every unit has finished its reset sweep (``i_init_done``);
+- no command waits (``i_cmd_valid`` low);
+- fewer than four records of the radio are between the handshake and the
+  arbiter;
+- ``i_sb_upd_ready[r]`` is high and at most one update of the radio waits;
+- the reservations held plus the records not yet decided are at most 45.
+
+The update queue rule keeps every update of a record on ``o_sb_upd`` three
+cycles after its handshake, or behind at most two others, and never more than
+three updates of a radio in flight. The scoreboard orders queries on this
+bound (7.2). The timing of a record is listed in the table below.
+
+.. list-table:: Record timing
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Event
+     - Cycles after the handshake
+   * - Agreement, reservation and update decided
+     - 2
+   * - Update offered on ``o_sb_upd``
+     - 3, later only behind updates that wait
+   * - Earliest arbitration
+     - 3
+   * - ``o_rcv_valid``, ``o_bar_ignored``, ``o_rec_invalid``
+     - 1 after arbitration
+   * - ``o_reo_valid`` or ``o_frag_valid``
+     - 3 after arbitration, so 6 at the earliest
+
+One radio alone hands over one record per cycle. With all three radios
+active each front end absorbs up to four records, and the arbiter passes one
+per cycle.
+
+4.2 Reservations
+----------------
+
+Two counts hold the slots and the pages reserved and not yet released. A
+record that needs a reservation (section 2.2) asks for it two cycles after its
+handshake, and the requests of one cycle are granted in radio order while
+``i_free_slots`` and ``i_free_pages``, less the counts, cover the requests
+granted before. Each ``*_resv_rel`` pulse takes one from its count, and all
+four may arrive in one cycle. Because a record is taken only while the larger
+count plus the records not yet decided is at most 45, the records being
+processed never hold more than 48 reservations, and a request is refused only
+when fewer than 48 slots or 48 pages are free.
+
+4.3 Arbiter and commands
+------------------------
+
+The arbiter grants one requester per cycle, round robin over radios 0 to 2
+and the command. A record waits at the head of its radio's queue until each
+output it may take has room for it and for the records in flight. The outputs
+are listed in the table below.
+
+.. list-table:: Outputs of each record
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Record
+     - May take
+     - Status
+   * - Invalid MPDU
+     - ``reo``
+     - ``ST_INVALID``
+   * - Invalid BlockAckReq
+     - none, dropped
+     -
+   * - Duplicate found in the cache
+     - ``reo``
+     - ``ST_DUPLICATE``
+   * - Fragment without a reservation
+     - ``reo``
+     - ``ST_NO_SPACE``
+   * - Fragment with its reservation, session with an agreement
+     - ``frag``
+     -
+   * - Fragment with its reservation, no agreement
+     - ``frag``, or ``reo`` if a duplicate
+     -
+   * - Other MPDU, valid BlockAckReq, agreement command
+     - ``reo``
+     -
+   * - Station delete
+     - ``reo`` and ``frag``
+     -
+
+Each output has its own four-entry queue, so a stalled fragment unit holds
+only the radios whose next record is a fragment, and a stalled session
+pipeline holds every radio except at a fragment of a session with an
+agreement. Records keep their radio's order in each output. The fields
+``resv`` and ``agr`` of ``rec_t`` are those decided in the front end, and a
+record that leaves with a status keeps ``resv`` for the session pipeline to
+release.
+
+The command wins only when the front ends hold no record and no update, so it
+follows every record handed over before ``i_cmd_valid`` rose and every update
+of those records. It also waits until no fragment is on its way to the
+fragment unit and ``i_frag_idle`` is high, so that the MSDUs completed by
+earlier fragments enter the session pipeline ahead of it. As it wins, the station's word is read from the copies and
+the command enters the stage after the arbiter. One cycle later
+``o_sb_cmd_valid`` pulses, and two cycles later every copy is written and
+``o_cmd_ready`` completes the handshake. The first record after the command
+is then handed over three cycles after the win at the earliest, and its lookup
+sees the new agreement. For the same reason the agreement that a record finds
+in its radio's copy is the one in force when it passes the arbiter, and no
+copy after the arbiter is kept.
+
+4.4 Duplicate cache
+-------------------
+
+The station's word is read as a record wins and checked two cycles later. A
+valid MPDU of a session without an agreement is a duplicate when ``RETRY`` is
+set and its entry holds its ``SN`` and ``FN``. Every other such MPDU writes its
+``SN`` and ``FN``, and a station delete writes the word with zeros. The RAM
+misses the two writes that follow a read, so these are kept and the record
+takes the later one when its station matches. A fragment without a
+reservation is checked like any other MPDU and writes its entry.
+
+4.5 Reset sweep
+---------------
+
+After reset the unit writes zeros to the 1,024 words of the three copies and
+of the duplicate cache, and raises ``o_init_done`` 1,024 cycles after the
+first cycle with ``i_rst_n`` high.
+
+5. Session pipeline
+===================
+
+``aud_rx_reo`` decides every record, completed group and command against
+the state of its session. All decisions go through one read-modify-write
+pipeline over the session state RAM, which takes one operation per cycle and
+forwards the state between back-to-back operations of a session. An
+operation whose work spans several page blocks (a window move, a run that
+leaves its block, a BlockAckReq, a timeout skip, a delete or the search for
+the next held frame) keeps the decide stage and runs its block steps there.
+The operations behind it are then cancelled and read again once it is done,
+so they see its result without a longer forwarding window.
+
+5.1 Operations
+--------------
+
+Every operation is placed in an 8-entry operation buffer before it is
+issued. The buffer keeps an operation from its issue until it leaves the
+decide stage, so that a cancelled operation can be issued again. The
+operations are listed below.
+
+.. list-table:: Operations
+   :header-rows: 1
+   :widths: 16 34 50
+
+   * - Operation
+     - Source
+     - Effect
+   * - MPDU
+     - ``i_rec``, neither BlockAckReq nor command
+     - Window decision of section 6.1 of the specification, or a direct
+       entry for a pass record, a non-QoS frame or a session without
+       agreement
+   * - Group
+     - ``i_grp``
+     - As an MPDU, with the group's first slot in place of a new slot
+   * - BlockAckReq
+     - ``i_rec`` with ``is_bar``
+     - Move to the starting sequence number when it is after the start
+   * - Add
+     - ``CMD_AGR_ADD``
+     - Session written fresh
+   * - Delete
+     - ``CMD_AGR_DEL``, or one of the eight of ``CMD_STA_DEL``
+     - Move to ``s + W`` with status delivered or flushed, then the
+       agreement ends
+   * - Check
+     - Timeout sweep
+     - Skip to the first held frame when it has waited the timeout
+   * - Find
+     - Follow-up of a release that passed the first held frame
+     - Search for the next held frame
+   * - Time
+     - Follow-up of a find
+     - Arrival time of the frame found, read from the store by slot
+
+The arbiter grants one source per cycle while the buffer has two free
+entries, so that the follow-up of the operation leaving the decide stage
+always finds room. A due sweep check goes first, then records and groups in
+turn. A station delete stays at the head of ``i_rec`` for eight cycles and
+puts one delete per TID into the buffer, with no group between them.
+
+5.2 Stages
+----------
+
+Each stage takes one cycle. The RAM reads are issued at A and C and return
+two cycles later. The stages are listed below, with the cycle counted from
+the input handshake.
+
+.. list-table:: Stages
+   :header-rows: 1
+   :widths: 10 10 80
+
+   * - Stage
+     - Cycle
+     - Work
+   * - A
+     - 1
+     - Issue from the buffer, session state read, time read of a time
+       operation
+   * - B
+     - 2
+     - Wait for the RAM
+   * - C
+     - 3
+     - State forwarded from the three steps that the read missed, page
+       mask and page slot read of a frame's map entry
+   * - D
+     - 4
+     - State forwarded from the step at the write stage
+   * - E
+     - 5
+     - State forwarded again, page data forwarded, decision, slot and page
+       takes, reservation releases, step engine
+   * - F
+     - 6
+     - State, mask and page slot writes, descriptor write, page free,
+       pushes to the delivery queues, the sweep FIFO and the buffer
+
+A direct entry is offered on ``o_dir`` 7 cycles after the input handshake
+when nothing waits ahead of it.
+
+5.3 Session state
+-----------------
+
+The state of the 8,192 sessions is kept in one ``aud_ram_1r1w`` of 266 bits
+per session. Its fields are listed below.
+
+.. list-table:: Session state
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Field
+     - Bits
+     - Content
+   * - ``agr``
+     - 1
+     - Agreement
+   * - ``win``
+     - 2
+     - Window size code
+   * - ``start``
+     - 12
+     - Window start ``s``
+   * - ``last_out``
+     - 12
+     - Sequence number after the last MSDU delivered or flushed under the
+       agreement
+   * - ``first``
+     - 2
+     - First held frame: none, search, time pending or known
+   * - ``first_sn``
+     - 12
+     - Sequence number of the first held frame
+   * - ``first_time``
+     - 16
+     - Its arrival time
+   * - ``sweep``
+     - 1
+     - Session in the sweep FIFO
+   * - ``mapped``
+     - 16
+     - Map entries in use
+   * - ``page``
+     - 16 x 12
+     - Page of each map entry
+
+A session holds frames exactly when one of its map entries is in use,
+because a page is freed in the step that empties it. No held count is kept.
+After reset an address sweep writes every session to zero in 8,192 cycles
+and then raises ``o_init_done``. An add writes its session whole, apart from
+the sweep flag, which stays with the FIFO entry.
+
+5.4 Forwarding
+--------------
+
+A state read issued at A misses the writes of the steps decided in the five
+cycles before the operation reaches E. Stage C takes the youngest of the
+three steps decided before it by session number, and D and E each take the
+step at the write stage. Page data read at C misses the writes of the three
+steps decided before E. Those three steps are kept with their page writes
+and forwarded at E by session and map entry. The map entry is the key, not
+the page number, because the page read at C can be the wrong one when a
+step just before took or freed the entry's page. A page slot write is
+forwarded at its position only. The step engine's own reads are forwarded by
+the same rule.
+
+5.5 Window decisions
+--------------------
+
+A frame under an agreement is decided by ``d = (n - s) mod 4096`` as the
+specification's section 6.1 states. A frame at ``s`` leaves as a direct
+entry with ``skip = n - last_out``, and the run behind it is released in the
+same cycle when it starts in the frame's own block. A frame inside the
+window is held when its reservation is present and its position is free. The
+hold takes the offered slot, and the offered page when the map entry is not
+in use. The record's reservations are released at the write stage, one cycle
+after the take, so the slot and page count as taken and reserved for that
+cycle, which can only delay another reservation. Releasing them in the cycle
+of the take put the whole decision on the path to the input unit's counters,
+which missed the clock in synthesis. The descriptor
+is written with the current ``TIME`` (a group's descriptor is written again
+with it, so its time is that of the hold), the page slot is written and the
+mask bit set. A hold before the first held frame, or the first hold of a
+session, becomes the first held frame. A frame after the window starts a
+move to ``n - W + 1``. Once the move and its run are done the frame is
+decided again. It then lands inside the window, or is delivered when the
+run reached it.
+
+A hold waits when the store has no slot or page on offer, and an operation
+that can push a delivery entry waits while a delivery queue has no room. A
+wait keeps the decide stage and reads the frame's page again, like a step.
+Find, time and add operations never wait for room, because they push no
+delivery entry and a time operation's arrival time is read only once.
+
+5.6 Block steps
+---------------
+
+A step releases from one 64-aligned block of sequence numbers. Its page is
+the one mapped at the block's map entry. Toward a target ``t``, a step on
+block ``b`` releases the held positions from the start (or from the block's
+first position when the start lies before the block) up to ``t``, or to the
+block's end when ``t`` lies in a later block. When ``t`` lies in ``b`` the run
+of held positions from ``t`` is released as well. A step releases nothing
+else. Positions of the same page that belong to the top of the window
+(``b + 16``) are therefore kept, which is the fix of RX-05.
+
+Each step that releases pushes one release entry with the mask of the
+positions released, all 64 page slots as read and forwarded, and
+``expect_sn`` equal to ``last_out`` before the step. It then sets
+``last_out`` to the sequence number after the last position released. The
+step that empties a page frees and unmaps it (RX-01).
+
+After a step the engine goes on with the next block. A run that fills its
+block continues into the next block when that block's entry is mapped. A
+move goes on with the next mapped block no later than the target's block,
+found by a find-first-set over the 16 map entries, and when there is none
+the start moves to the target. A move therefore visits at most 17 blocks.
+
+The engine reads its pages ahead of its steps. Each cycle it reads the block
+that its next step needs, or, when that read is already under way, the block
+after the last one read in the order above (the next mapped block toward the
+target, then the mapped blocks that a run would fill into, or the blocks a
+search covers). A step whose block arrives as predicted takes one cycle. A
+step that needs another block, such as the moved frame's own block, reads it
+and waits three cycles. A read of a page that a step changed after the read
+was issued is corrected by the forwarding of 5.4. The step figures are
+listed below.
+
+.. list-table:: Step figures
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Quantity
+     - Figure
+   * - Cycles per block step when the block was read ahead
+     - 1
+   * - Cycles per block step after a restart of the reads
+     - 3
+   * - Blocks visited by one move
+     - 17 at most
+   * - Cycles from the engine's last step to the next operation's decision
+     - 5
+   * - Release entries per step
+     - 1 at most
+
+5.7 First held frame and timeout
+--------------------------------
+
+Any release passes the first held frame, because that frame is the lowest
+held. The step that does so sets the state to search and the operation
+queues a find. The find searches from the start, first in the start's block
+at and after the start, then in the next mapped blocks up to 16 blocks on.
+It records the frame it finds as time pending and queues a time operation,
+which reads the frame's arrival time from the store by its slot and makes
+the frame known. A hold during the search leaves it to the find. A time
+operation is ignored when the pending frame has changed in between.
+
+A session is pushed into the sweep FIFO (``aud_ram_1r1w``, 8,192 entries)
+by its first hold, and the sweep flag keeps it there once. The sweep offers
+one session every 3 cycles. A check for a TID with a timeout is granted at
+least every 4 cycles and ahead of records when due, and a check for a TID
+without one is granted only in a cycle that no record or group wants, and
+otherwise goes back to the tail. A check whose first held frame is known and
+has waited ``REO_TIMEOUT`` moves the start to that frame and releases the
+run. A check pushes its session back while it holds frames and clears the
+flag otherwise.
+
+5.8 Commands
+------------
+
+An add writes the session with the agreement, window, start and
+``last_out`` of the command, no map entry and no first held frame. A delete
+moves to ``s + W``, which releases every held frame in order with status
+delivered, or flushed for a station delete, frees every page and ends the
+agreement. A delete of a session without an agreement changes nothing.
+``o_cmd_done`` is pulsed once after the last operation of the command, when
+every release entry queued up to then has been taken by the output unit, or
+at once when none is queued.
+
+5.9 Delivery queues
+-------------------
+
+Direct entries go to a 4-entry queue and release entries to a 3-entry queue,
+each entry tagged with its decision order. A head is offered only when no
+older entry of its own session waits in the other queue, so the output unit
+receives each session's entries in decision order, while entries of other
+sessions pass a waiting release. The decide stage acts only when both queues
+have room for the entries of this cycle and of the write stage. Three release
+entries let the engine push one release in every cycle while the output unit
+takes one in every cycle.
+
+5.10 Performance
+----------------
+
+The figures below were measured by the unit tests with the output unit
+ready in every cycle.
+
+.. list-table:: Measured figures
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Quantity
+     - Figure
+     - Test
+   * - Input handshake to ``o_dir_valid``
+     - 7 cycles
+     - ``rx_reo_window``
+   * - Holds, frames at the start, duplicates and old frames
+     - 1,199 records in 1,199 cycles
+     - ``rx_reo_window``
+   * - Reset sweep at 128 sessions
+     - 128 cycles
+     - ``rx_reo_commands``
+   * - Frame at its window start while another session's frame moves a
+       window of 1,024 across 17 blocks, handshake to ``o_dir_valid``
+     - 41 cycles
+     - ``rx_reo_window``
+   * - Frame after the window that moves it by one and releases nothing
+     - 9 cycles
+     - ``rx_reo_random``
+
+The unit synthesized alone at full size and the slow corner, at medium
+effort, has 47,469 cells and 9,096 registers and meets the 2,083 ps clock by
+an estimated 44 ps. Its latest path runs in the decide stage, from the
+engine's busy flag to the block that its next step needs.
+
+A check of a TID with a timeout takes one pipeline slot, so while sessions
+of such TIDs hold frames the sweep takes up to one cycle in four from the
+records. While the engine works for one session, the operations of every
+other session wait, so a long move of one session delays the in-order
+frames of the others by about one cycle per block visited.
+
+5.11 Checks
+-----------
+
+Assertions check that inputs and delivery entries hold under backpressure,
+that a slot or page is taken only when offered, that a release clears only
+held positions, that a page is freed only with an empty mask, that the start
+never moves back, that a move's target is after the start, that a page read
+missed by no forwarding is the one mapped, that the moved frame lands in the
+window, that the buffer, queues and sweep FIFO never overflow, that a flush
+or retire names an issued operation, and that the two delivery queue heads
+never wait for each other.
+
+6. Delivery
+===========
+
+``aud_rx_out`` turns direct entries, release entries and discarded fragment
+chains into one beat per descriptor on the delivery port, reads stored
+descriptors from the store and frees their slots. Its queues are listed
+below. Each input is ready while its queue is not full, and a reset empties
+every queue.
+
+.. list-table:: Delivery queues
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Queue
+     - Depth
+     - Content
+   * - Direct FIFO
+     - 8
+     - Direct entries with the count of release entries pushed before them
+   * - Park queue
+     - 4
+     - Direct entries held back by a release of their own session
+   * - Release queue
+     - 4
+     - Release entries with their tickets, every entry visible
+   * - Discard FIFO
+     - 4
+     - Discarded chains
+   * - Beat buffer
+     - 5
+     - Beats ahead of the delivery port, two pushes per cycle
+
+6.1 Order
+---------
+
+Each release entry takes a ticket at its push, and each direct entry records
+the number of release entries pushed before it. A direct entry pushed in the
+same cycle as a release entry counts as the older of the two. The order rules
+are these:
+
+- A direct entry leaves only when no older release entry with the same
+  ``sess`` is queued or being read. The ``agr`` flag is not compared, so that
+  frames after an agreement delete stay behind the release that flushed it.
+- A release entry starts only when every older direct entry has left, so a
+  direct entry that waits never lets a later release of its session pass.
+  Every wait is for an older entry, so the rules cannot deadlock.
+- Release entries, discard chains and the direct entries of one session each
+  leave in push order, and the beats of one MSDU are never interleaved with
+  other beats.
+
+A direct entry at the head of the direct FIFO that must wait moves to the park
+queue, and so does every later direct entry of a parked session, so that
+direct entries of other sessions pass it. The park queue is served first.
+While it is full, a waiting head stays in the direct FIFO.
+
+6.2 Store reads
+---------------
+
+A direct entry with ``stored`` clear bypasses the store and enters the beat
+buffer in the cycle after its handshake. It waits while an MSDU is open at the
+buffer input and while a stored direct entry is being read.
+
+One store read is issued per cycle. A fragment chain in progress has the read
+port. Otherwise reads cancelled behind a chain go first, then stored direct
+entries, release positions and discard chains take turns, one MSDU per turn.
+The release queue head offers one position per cycle, lowest mask bit first.
+Reads keep at most four beats buffered or in flight and yield to a bypassing
+direct entry, but a read that has lost three cycles in a row goes first.
+
+Each descriptor returns with its link two cycles after the read. When the
+MSDU continues (``more`` set on a direct or release MSDU, or fewer than
+``count`` descriptors read on a discard chain), the reads issued in the two
+cycles behind it are cancelled and kept for replay, and the next fragment is
+read at the returned link. A chain therefore reads one descriptor every three
+cycles. Each slot is freed by a pulse on ``o_slot_free`` three cycles after
+its read. A cancelled read frees nothing and is issued again.
+
+6.3 Beat fields
+---------------
+
+The fields that do not come from the descriptor are set as listed below.
+Reserved bits are zero.
+
+.. list-table:: Beat fields
+   :header-rows: 1
+   :widths: 20 20 20 40
+
+   * - Source
+     - ``first``
+     - ``last``
+     - ``skip``
+   * - Direct, not stored
+     - 1
+     - 1
+     - From the entry
+   * - Direct, stored
+     - First descriptor
+     - Descriptor with ``more`` clear
+     - From the entry on the first beat, 0 on the others
+   * - Release
+     - First descriptor of each position
+     - Descriptor with ``more`` clear
+     - (``seq`` - expected) mod 4,096 on the first beat of each MSDU, 0 on
+       the others. Expected starts at ``expect_sn`` and becomes ``seq`` + 1
+       after each MSDU
+   * - Discard
+     - First descriptor
+     - Descriptor number ``count``
+     - 0
+
+The status of every beat comes from its entry.
+
+6.4 Timing
+----------
+
+The figures below hold with the host ready in every cycle.
+
+.. list-table:: Delivery timing
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Case
+     - Figure
+   * - Direct entry, not stored, unit idle
+     - ``o_dlv_tvalid`` 2 cycles after the handshake cycle
+   * - Direct entry, not stored, while another session releases 64
+       positions
+     - At most 5 cycles measured
+   * - Release positions without fragments
+     - One beat per cycle
+   * - Fragment chain
+     - One beat every 3 cycles
+   * - Store read to slot free
+     - 3 cycles
+
+6.5 Checks
+----------
+
+Assertions check that a beat stays unchanged under backpressure, that the
+park queue, beat buffer and replay entries never overflow, that live tickets
+span less than half the ticket space, that MSDUs are not interleaved, that a
+chain has at most 16 descriptors, that every free names a read that has
+returned, and both order rules.
+
+7. Scoreboards
+==============
+
+``aud_rx_score`` holds one scoreboard per radio. A scoreboard has 64 contexts
+in flops and their bitmaps in a 1R1W RAM of 2,048 words of 64 bits, 32 words
+per context. Word ``j`` of a context holds the sequence numbers whose bits
+10 to 6 equal ``j``. A window of at most 1,024 covers at most 17 words, so
+while a word is in the window it belongs to one 64-aligned block. The fields
+of a context are listed in the table below.
+
+.. list-table:: Context fields
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - Field
+     - Bits
+     - Content
+   * - ``valid``
+     - 1
+     - The context belongs to a session
+   * - ``sta``, ``tid``
+     - 10, 3
+     - Session
+   * - ``win``
+     - 2
+     - Window size code of the agreement
+   * - ``ws``
+     - 12
+     - Window start
+   * - ``last``
+     - 12
+     - Last position of the window, ``ws + W - 1``
+   * - ``mask``
+     - 32
+     - One bit per bitmap word that holds valid bits
+   * - ``rank``
+     - 6
+     - Place in the LRU order, 0 for the most recent
+
+7.1 Updates
+-----------
+
+An update taken on ``i_upd`` is registered and then takes three steps. The
+lookup step compares the session with the 64 tags, takes a free context or
+the one of rank 63 on a miss, and updates the ranks. The window step applies
+the rules of the interface specification (section 8.1) to ``ws`` and
+``last``. A move clears the ``mask`` bits of the blocks that enter the window,
+from the block after the old last position to the block of the new one, or
+all 32 when these blocks number 32. The RAM is therefore never cleared. The
+bit step then sets the bit of the sequence number. A bit in a word whose
+``mask`` bit is clear writes the word with that bit alone and sets the
+``mask`` bit. Any other bit is a read-modify-write of the word, and the two
+writes that the read misses are kept and matched by address.
+
+A valid word holds only bits from the start of its block to the last position
+of the window, so only bits before ``ws`` can be stale, and the answer shifts
+them out. The ranks are a permutation of 0 to 63 over all contexts, free ones
+included. A use of a context (every update, and every query that finds one)
+gives it rank 0 and moves each context of lower rank down by one. A free
+context is taken first, and otherwise the context of rank 63 is the least
+recently used.
+
+A command pulse (``i_cmd_valid``) frees the contexts of its session
+(agreement delete) or of its station (station delete) on every radio in its
+cycle. An agreement add changes nothing. Because the input unit sends the
+pulse only after the updates of every older record were taken, the command
+follows them.
+
+7.2 Queries
+-----------
+
+A query is taken when the radio's scoreboard is idle and its answer queue is
+empty. The steps of a query are listed in the table below, with ``B`` equal to
+``SIZE / 64``.
+
+.. list-table:: Query steps
+   :header-rows: 1
+   :widths: 18 34 48
+
+   * - Step
+     - Cycles
+     - Update port
+   * - Drain
+     - 3
+     - Open
+   * - Flush
+     - 1, or up to 6 when an update was taken in the drain
+     - Closed
+   * - Lookup
+     - 3
+     - Closed
+   * - Read
+     - ``B + 1``
+     - Closed
+   * - Beats
+     - 2 more, then the answer is complete
+     - Open
+
+The drain takes exactly the updates of the records handed over up to and in
+the cycle of the query, because an update of a later record reaches the port
+three cycles after its handshake at the earliest, and an update of an earlier
+one at most three cycles after the query. The flush waits until those
+updates are in the RAM. The lookup finds the context, counts the query as a
+use and takes ``ws``, ``win`` and ``mask``. Read ``s`` reads word ``s`` of the
+window from the word of ``ws``, up to ``min(SIZE, W) / 64``, and bitmap beat
+``s - 1`` is formed from words ``s - 1`` and ``s`` shifted right by bits 5 to 0
+of ``ws``. A word with its ``mask`` bit clear reads as zero, and beats from
+``W / 64`` on are zero. A query for a session without a context reads nothing
+and sends the header with ``ANS_NO_CONTEXT`` and ``SSN`` 0, then ``B`` zero
+beats.
+
+The header and the beats wait in a 17-entry queue, and the header is offered
+only once the whole answer is queued, so the beats follow it without a gap.
+The header is valid ``11 + B`` cycles after the query's handshake, and at most
+``16 + B`` cycles after it when updates were taken in the drain. The radio's
+input is closed meanwhile through ``i_sb_upd_ready``, for ``5 + B`` cycles
+when no update is in flight. A context that a query reads is never chosen as
+a victim, because no update is taken while the query reads.
+
+8. Defragmentation
+==================
+
+``aud_rx_frag`` collects fragments in 64 contexts (``N_FCTX``) held in flops.
+A context is found by its key, the station and the TIDX (the TID of a QoS
+data frame, 8 for the non-QoS class), which is compared with every tag in one
+cycle. Each context holds the sequence number, the last fragment number, the
+first and last slot of its chain and the ``TIME`` of fragment 0. The length of
+the chain is the last fragment number plus one. The descriptor of fragment 0
+is kept in a 64-entry RAM, indexed by context, for the group record.
+
+8.1 Pipeline
+------------
+
+A record passes a two-entry input FIFO and two stages at one record per
+cycle. At the head of the FIFO a fragment takes the slot offered by the store
+and releases its slot reservation in the same cycle. Stage 1 writes the
+descriptor into the slot with the current ``TIME`` and compares the key with
+the tags. A station delete compares the station alone. Stage 2 reads the
+matching context and applies the steps of the interface specification
+(section 7). Its outcomes are listed in the table below.
+
+.. list-table:: Outcomes of stage 2
+   :header-rows: 1
+   :widths: 34 36 30
+
+   * - Case
+     - Context
+     - Output
+   * - FN above 0 with an expired context, or one that is neither a retry
+       duplicate nor the next fragment
+     - Freed, and the fragment is handled again in the next cycle
+     - Chain with ``DEFRAG_ERROR``
+   * - FN 0 with a context, expired or not
+     - Opened again in place with this fragment
+     - Old chain with ``DEFRAG_ERROR``
+   * - FN 0 without a context
+     - Opened in the first free context
+     - Fragment alone with ``DEFRAG_ERROR`` when none is free
+   * - FN above 0 without a context
+     - None
+     - Fragment alone with ``DEFRAG_ERROR``
+   * - Retry with the SN and last FN of the context
+     - Unchanged
+     - Fragment alone with ``DUPLICATE``
+   * - Next fragment with ``MORE`` set
+     - Linked, last FN and last slot updated
+     - None
+   * - Next fragment with ``MORE`` clear
+     - Linked and freed
+     - Group record (8.2)
+   * - Station delete
+     - Each context of the station freed, one per cycle
+     - Chain with ``FLUSHED`` for each, then ``o_cmd_done``
+
+Stage 2 pushes at most one discard per cycle, which is why a fragment that
+discards both the context and itself takes two cycles. A discard names the
+first slot of its chain and the number of fragments in it, and the output unit
+reads the chain along the links. The page reservation of a fragment is
+released one cycle after its last step, except for a fragment that completes
+an MSDU, whose reservation travels in the group record. Link writes and
+``o_cmd_done`` also follow their step by one cycle. A station delete reports
+done only after every MSDU completed before it has left on the group port.
+
+The tag compare of stage 1 cannot see the update that the record leaving
+stage 2 makes at the same edge. When both records have the same key, or for
+a station delete the same station, stage 2 adds the context that the earlier
+record left for that key (``key_ctx_r``). A record that waits in stage 2
+folds that context into its own match vector.
+
+8.2 Group records
+-----------------
+
+When the last fragment is linked, the descriptor of fragment 0 is read from
+the context RAM and the completion waits in a four-entry FIFO. The first slot
+is then written to the store again with the ``TIME`` of completion, because
+the session pipeline reads that time as the arrival of a held MSDU. After the
+write ``grp_t`` is offered with ``resv`` set. Stage 2 stalls while four
+completions are in flight.
+
+Stage 1 and these second writes share the descriptor write port, and the
+second writes go first. A write that is offered and not taken is held
+unchanged until ``i_dw_ready`` takes it.
+
+8.3 Timeout sweep
+-----------------
+
+A pointer visits one context per cycle beside stage 2. A context whose age
+``(TIME - t0) mod 65536`` has reached a nonzero ``DEFRAG_TIMEOUT`` is
+discarded with ``DEFRAG_ERROR`` in a cycle in which stage 2 pushes no discard
+and does not hold that context. After three such refusals stage 2 pauses for
+one cycle. A pass over the 64 contexts takes at most 256 cycles while the
+discard port is served, within the 512 cycles of the specification.
+
+9. Registers and counters
+=========================
+
+``aud_rx_csr`` holds the register file, the time base, the commands, the
+agreement table and the interrupts. ``aud_rx_csr_cnt`` holds the counters.
+
+9.1 Register access
+-------------------
+
+An access is decoded in its first cycle of the access phase and ``PREADY`` is
+raised in the next, so an access has one wait state. ``PSLVERR`` and the read
+data are registered at the decode. A write takes effect at the edge that
+completes it, and the configuration outputs (``o_sta_en``, ``o_num_sta`` and
+the timeouts) change in the cycle after the completion. ``o_pready`` is gated
+with ``i_rst_n`` so that it is low in every reset cycle. The accesses with
+more wait states are listed in the table below.
+
+.. list-table:: Accesses with more wait states
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - Access
+     - Wait states
+     - Cause
+   * - Write of ``CMD``
+     - Up to 3
+     - Waits for the agreement flags of the ``CMD_ARG`` station, which are
+       read from RAM after each ``CMD_ARG`` write
+   * - Write of ``CNT_SEL``
+     - 5
+     - Completes when the row copy has been taken (9.4)
+
+9.2 Commands
+------------
+
+At the edge that completes an accepted write of ``CMD``, ``CMD_BUSY`` is set,
+a station delete clears the station's ``STA_EN`` bit and the agreement table
+is updated. ``o_cmd_valid`` rises in the next cycle with the command
+registered from ``CMD_ARG`` and ``OP``, and is held until ``i_cmd_ready``. An
+agreement command ends with ``i_reo_cmd_done``. A station delete ends when
+``i_reo_cmd_done`` and ``i_frag_cmd_done`` have both been seen, in either
+order. The end clears ``CMD_BUSY`` and sets ``IRQ_STATUS.CMD_DONE``.
+
+The agreement table holds one flag per session, as 1,024 words of eight
+flags in a single-port RAM. An agreement add sets the flag, an agreement
+delete clears it, and a station delete clears the word of the station. The
+word of the ``CMD_ARG`` station is kept in a register, fetched after each
+``CMD_ARG`` write and updated by each command, so that an add on a session
+with an agreement is refused without a RAM read in the access. A reduced
+build also refuses a command whose ``CMD_ARG`` station is not below
+``N_STA``.
+
+9.3 Time base
+-------------
+
+A prescaler counts cycles and advances ``TIME`` when its count reaches
+``TICK_DIV``. A write of ``TICK_DIV`` at or below the current count ends the
+tick at once. ``o_now`` is ``TIME``.
+
+9.4 Counters
+------------
+
+The counters are kept in two 1R1W RAMs with one row per station and TIDX, at
+row ``9 x STA + TIDX`` (9,216 rows). One RAM holds ``RECEIVED`` (32 bits) and
+the other the six delivery counters (192 bits) in the order of the ``CNT_*``
+registers. Their sources are listed in the table below.
+
+.. list-table:: Counter sources
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Counter
+     - Event
+   * - ``RECEIVED``
+     - Pulse of ``i_rcv_valid``, row of ``i_rcv_sta`` and ``i_rcv_tidx``
+   * - ``DELIVERED``, ``DUPLICATE``, ``OLD``, ``NO_SPACE``,
+       ``DEFRAG_ERROR``
+     - Delivery beat with that status, row of its station and of its TID for
+       QoS data or 8 otherwise
+   * - ``SKIPPED``
+     - ``SKIP`` field of a ``DELIVERED`` or ``FLUSHED`` beat
+   * - None
+     - ``INVALID`` beats, and ``FLUSHED`` beats apart from their ``SKIP``
+
+Each RAM is a read-modify-write pipeline. The row is read at issue, the sum
+is formed two cycles later and written back, and the two writes before it are
+forwarded, with their row matches registered one stage early. Events are
+registered and wait in an eight-entry FIFO per RAM.
+
+A write of ``CNT_SEL`` issues a copy of the row into both pipelines in the
+same cycle, and the events due in that cycle stay queued. The copy holds
+every event issued before it, and the ``CNT_*`` registers read the copy. A
+queue drains only in a cycle without a new event. While a port carries an
+event in every cycle, each copy therefore leaves one more entry queued, and
+after eight such copies a copy waits for a cycle without an event.
+
+9.5 Reset sweep
+---------------
+
+After reset both counter RAMs are cleared one row per cycle, which takes
+9,216 cycles, and the agreement table is cleared in the first 1,024 of them.
+``o_init_done`` then rises.
+
+9.6 Interrupts and occupancy
+----------------------------
+
+The bits of ``IRQ_STATUS`` and their sources are listed in the table below. A
+bit is cleared by writing 1, and a source in the same cycle as the clear
+wins. ``o_irq`` is registered from ``IRQ_STATUS`` and ``IRQ_ENABLE`` and
+follows a write of either within two cycles.
+
+.. list-table:: Interrupt sources
+   :header-rows: 1
+   :widths: 10 24 66
+
+   * - Bit
+     - Name
+     - Source
+   * - 0
+     - ``INVALID``
+     - ``i_rec_invalid``
+   * - 1
+     - ``CMD_DONE``
+     - End of a command (9.2)
+   * - 2
+     - ``NO_SPACE``
+     - Delivery beat with status ``NO_SPACE``
+   * - 3
+     - ``DEFRAG_ERROR``
+     - Delivery beat with status ``DEFRAG_ERROR``
+
+``SLOTS_USED`` and ``PAGES_USED`` are registered from the free counts of the
+store, and each peak follows them one cycle later. A write of a peak register
+sets it to the current value.

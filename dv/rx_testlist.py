@@ -18,7 +18,25 @@ RX_TESTS = []
 # Session pipeline unit
 # ============================================================================
 
-RX_TESTS += []
+REO = ("dv/unit/rx_reo/tb_aud_rx_reo.f",)
+REO_SIZE = ("AUD_RX_N_STA=16", "AUD_RX_N_SLOT=512", "AUD_RX_N_PAGE=128")
+
+RX_TESTS += [
+    Test("rx_reo_window", "tb_aud_rx_reo", REO, ("unit.rx_reo.test_reo_window",),
+         defines=REO_SIZE),
+    Test("rx_reo_timeout", "tb_aud_rx_reo", REO, ("unit.rx_reo.test_reo_timeout",),
+         defines=REO_SIZE, seed=2),
+    Test("rx_reo_commands", "tb_aud_rx_reo", REO, ("unit.rx_reo.test_reo_commands",),
+         defines=REO_SIZE, seed=3),
+    Test("rx_reo_random", "tb_aud_rx_reo", REO, ("unit.rx_reo.test_reo_random",),
+         defines=REO_SIZE, seed=4, timeout=600),
+    Test("rx_reo_random_seed5", "tb_aud_rx_reo", REO, ("unit.rx_reo.test_reo_random",),
+         defines=REO_SIZE, seed=5, timeout=600),
+    Test("rx_reo_random_init", "tb_aud_rx_reo", REO,
+         ("unit.rx_reo.test_reo_window", "unit.rx_reo.test_reo_timeout",
+          "unit.rx_reo.test_reo_commands"),
+         defines=REO_SIZE + ("AUD_RAM_RANDOM_INIT",), seed=6, random_init=True),
+]
 
 # ============================================================================
 # Top level

@@ -1,0 +1,882 @@
+// ============================================================================
+// aud_rx_reo_step.sv  Session pipeline decide stage and step engine
+// ============================================================================
+
+module aud_rx_reo_step
+  import aud_rx_pkg::*;
+  import aud_rx_reo_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic [TIME_W-1:0]             i_now,
+    input logic [ N_TID-1:0][TIME_W-1:0] i_timeout,
+
+    // Operation from the read stages
+    input logic               i_e_valid,
+    input op_t                i_e_op,
+    input sess_t              i_e_st,
+    input logic  [MAPI_W-1:0] i_e_rd_idx,
+    input logic  [PAGE_W-1:0] i_e_rd_page,
+    input logic               i_e_rd_mapped,
+    input logic  [TIME_W-1:0] i_e_time,
+
+    // Page read data
+    input logic [PAGE_POS-1:0]             i_mask_rd_data,
+    input logic [PAGE_POS-1:0][SLOT_W-1:0] i_pslot_rd_data,
+
+    // Store offers
+    input  logic              i_slot_valid,
+    input  logic [SLOT_W-1:0] i_slot,
+    output logic              o_slot_take,
+    input  logic              i_page_valid,
+    input  logic [PAGE_W-1:0] i_page,
+    output logic              o_page_take,
+    output logic              o_slot_resv_rel,
+    output logic              o_page_resv_rel,
+
+    // Output room
+    input logic i_dir_room,
+    input logic i_rel_room,
+
+    // Buffer control
+    output logic o_retire,
+    output logic o_flush,
+    output logic o_hold,
+
+    // Engine page reads
+    output logic              o_eng_rd_en,
+    output logic [PAGE_W-1:0] o_eng_rd_page,
+
+    // Write stage and history
+    output hist_t o_wr,
+    output hist_t o_hist1,
+    output hist_t o_hist2,
+
+    // Write stage results
+    output logic               o_dw_valid,
+    output logic  [SLOT_W-1:0] o_dw_slot,
+    output desc_t              o_dw_desc,
+    output logic  [TIME_W-1:0] o_dw_time,
+    output logic               o_page_free_valid,
+    output logic  [PAGE_W-1:0] o_page_free,
+    output logic               o_dir_push,
+    output dir_t               o_dir,
+    output logic               o_rel_push,
+    output rel_t               o_rel,
+    output logic               o_follow_valid,
+    output op_t                o_follow,
+    output logic               o_sweep_push,
+    output logic  [SESS_W-1:0] o_sweep_sess,
+    output logic               o_cmd_done
+);
+
+  typedef enum logic [1:0] {
+    PH_WAIT = 2'd0,
+    PH_MOVE = 2'd1,
+    PH_RUN  = 2'd2,
+    PH_FIND = 2'd3
+  } phase_e;
+
+  // Next mapped block after blk, no further than limit, or none
+  function automatic logic [BLK_W:0] next_mapped(
+      input logic [MAP_ENT-1:0] mapped, input logic [BLK_W-1:0] blk, input logic [BLK_W-1:0] limit);
+    logic [  BLK_W:0] result;
+    logic [BLK_W-1:0] span;
+    logic [BLK_W-1:0] cand;
+    result = '0;
+    span   = limit - blk;
+    for (int step = MAP_ENT; step >= 1; step--) begin
+      cand = blk + BLK_W'(step);
+      if (mapped[idx_of(cand)] && BLK_W'(step) <= span) begin
+        result = {1'b1, cand};
+      end
+    end
+    return result;
+  endfunction
+
+  // ==========================================================================
+  // Engine registers
+  // ==========================================================================
+
+  logic                              busy_r;
+  phase_e                            phase_r;
+  op_t                               eng_op_r;
+  sess_t                             eng_st_r;
+  logic   [    SN_W-1:0]             target_r;
+  logic                              dir_done_r;
+  logic                              final_r;
+  logic                              find_r;
+  logic                              need_r;
+  logic   [   BLK_W-1:0]             need_blk_r;
+  logic   [   BLK_W-1:0]             last_blk_r;
+  logic   [         1:0]             rd_pipe_r;
+  logic   [   BLK_W-1:0]             rd_blk_r     [2];
+  logic   [  PAGE_W-1:0]             rd_page_r    [2];
+  logic                              rd_mapped_r  [2];
+
+  hist_t                             wr_r;
+  hist_t                             hist1_r;
+  hist_t                             hist2_r;
+
+  // ==========================================================================
+  // Inputs of this cycle
+  // ==========================================================================
+
+  logic                              first;
+  logic                              arrive;
+  logic                              redo;
+  logic                              engine;
+  op_t                               op;
+  sess_t                             st_in;
+  logic   [  MAPI_W-1:0]             pg_idx;
+  logic   [  PAGE_W-1:0]             pg_rd_page;
+  logic                              pg_rd_mapped;
+  logic   [PAGE_POS-1:0]             mask_fwd;
+  logic   [PAGE_POS-1:0][SLOT_W-1:0] slots_fwd;
+  logic                              fwd_hit;
+  logic                              mapped_now;
+  logic   [  PAGE_W-1:0]             page_now;
+  logic   [PAGE_POS-1:0]             mask_now;
+
+  assign arrive = rd_pipe_r[1] && need_r && rd_blk_r[1] == need_blk_r;
+  assign first  = i_e_valid && !busy_r;
+  assign redo   = busy_r && arrive && phase_r == PH_WAIT;
+  assign engine = busy_r && arrive && phase_r != PH_WAIT;
+  assign op     = busy_r ? eng_op_r : i_e_op;
+
+  always_comb begin
+    st_in = busy_r ? eng_st_r : i_e_st;
+    if (!busy_r && wr_r.valid && wr_r.sess == i_e_op.sess) begin
+      st_in = wr_r.st;
+    end
+  end
+
+  // Page data, forwarded from the writes the read missed, oldest first
+  assign pg_idx       = busy_r ? idx_of(rd_blk_r[1]) : i_e_rd_idx;
+  assign pg_rd_page   = busy_r ? rd_page_r[1] : i_e_rd_page;
+  assign pg_rd_mapped = busy_r ? rd_mapped_r[1] : i_e_rd_mapped;
+
+  // The page forwarding reads the page write of each entry, not its state
+  /* verilator lint_off UNUSEDSIGNAL */
+  hist_t entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    mask_fwd  = i_mask_rd_data;
+    slots_fwd = i_pslot_rd_data;
+    fwd_hit   = 1'b0;
+    for (int age = 2; age >= 0; age--) begin
+      entry = (age == 2) ? hist2_r : ((age == 1) ? hist1_r : wr_r);
+      if (entry.valid && entry.sess == op.sess && entry.mw_en && entry.mw_idx == pg_idx) begin
+        mask_fwd = entry.mw_mask;
+        fwd_hit  = 1'b1;
+      end
+      if (entry.valid && entry.sess == op.sess && entry.pw_en && entry.pw_idx == pg_idx) begin
+        slots_fwd[entry.pw_pos] = entry.pw_slot;
+      end
+    end
+  end
+
+  assign mapped_now = st_in.mapped[pg_idx];
+  assign page_now   = st_in.page[pg_idx];
+  assign mask_now   = mapped_now ? mask_fwd : '0;
+
+  // ==========================================================================
+  // Window decision
+  // ==========================================================================
+
+  logic [  SN_W-1:0] seq;
+  logic [  SN_W-1:0] offset;
+  logic [      10:0] win;
+  logic              plain;
+  logic              is_frame;
+  logic              held;
+  logic              room;
+  logic              need_page;
+  logic              can_hold;
+  logic [TIME_W-1:0] age;
+  logic              expired;
+
+  assign seq = op.desc.seq;
+  assign offset = seq - st_in.start;
+  assign win = win_size(st_in.win);
+  assign is_frame = op.kind == OP_MPDU || op.kind == OP_GRP;
+  assign plain = (op.kind == OP_MPDU && op.pass) || !op.desc.qos || !st_in.agr;
+  assign held = mask_now[pos_of(seq)];
+  // Only operations that can push a delivery entry wait for room. A time
+  // operation must not wait, because its arrival time is read only once.
+  assign room = (i_dir_room && i_rel_room)
+              || !(is_frame || op.kind == OP_BAR || op.kind == OP_DEL || op.kind == OP_CHECK);
+  assign need_page = !mapped_now;
+  assign can_hold = (op.kind == OP_GRP || i_slot_valid) && (!need_page || i_page_valid);
+  assign age = i_now - st_in.first_time;
+  assign expired   = st_in.agr && st_in.first == FIRST_KNOWN && i_timeout[op.sess[TID_W-1:0]] != '0
+                   && age >= i_timeout[op.sess[TID_W-1:0]];
+
+  // ==========================================================================
+  // Block step
+  // ==========================================================================
+
+  logic                at_s_run;
+  logic [   BLK_W-1:0] blk_in;
+  logic [    SN_W-1:0] target_in;
+  logic [    SN_W-1:0] start_in;
+  logic [    SN_W-1:0] last_in;
+  logic [PAGE_POS-1:0] released;
+  logic [PAGE_POS-1:0] mask_after;
+  logic                released_any;
+  logic                empty;
+  logic                at_end;
+  logic [    SN_W-1:0] blk_start;
+  logic [    SN_W-1:0] blk_last_out;
+
+  // A frame at the window start releases the run behind it in the same
+  // cycle when that run starts in its own block.
+  assign at_s_run = !engine;
+
+  always_comb begin
+    if (at_s_run) begin
+      blk_in    = blk_of(seq);
+      target_in = seq + 1'b1;
+      start_in  = seq + 1'b1;
+      last_in   = seq + 1'b1;
+    end else begin
+      blk_in    = rd_blk_r[1];
+      target_in = (phase_r == PH_RUN) ? st_in.start : target_r;
+      start_in  = st_in.start;
+      last_in   = st_in.last_out;
+    end
+  end
+
+  aud_rx_reo_block u_block (
+      .i_blk         (blk_in),
+      .i_target      (target_in),
+      .i_start       (start_in),
+      .i_last_out    (last_in),
+      .i_mask        (mask_now),
+      .o_released    (released),
+      .o_mask_after  (mask_after),
+      .o_released_any(released_any),
+      .o_empty       (empty),
+      .o_at_end      (at_end),
+      .o_start       (blk_start),
+      .o_last_out    (blk_last_out)
+  );
+
+  // First held frame of the block being searched
+  logic [POS_W:0] find_pos;
+  logic           find_hit;
+  logic [BLK_W:0] find_next;
+
+  assign find_pos = lowest(
+      mask_now & ((rd_blk_r[1] == blk_of(st_in.start)) ? at_or_above(pos_of(st_in.start)) : '1)
+  );
+  assign find_hit = !find_pos[POS_W];
+  assign find_next = next_mapped(st_in.mapped, rd_blk_r[1], blk_of(st_in.start) + BLK_W'(MAP_ENT));
+
+  // ==========================================================================
+  // Decide
+  // ==========================================================================
+
+  logic                 act;
+  logic                 done;
+  logic                 wait_now;
+  sess_t                st;
+  logic                 find;
+  logic                 read_req;
+  logic   [  BLK_W-1:0] read_blk;
+  phase_e               phase_nxt;
+  logic   [   SN_W-1:0] target_nxt;
+  logic                 dir_done_nxt;
+  hist_t                res;
+  logic                 dir_push;
+  dir_t                 dir;
+  logic                 rel_push;
+  logic                 follow_push;
+  op_t                  follow;
+  logic                 sweep_push;
+  logic                 slot_take;
+  logic                 page_take;
+  logic                 free_page;
+  logic                 dw_en;
+  logic                 cmd_done;
+  logic                 released_step;
+  logic   [    BLK_W:0] move_first;
+  logic                 to_target;
+  logic                 final_nxt;
+  logic   [MAP_ENT-1:0] mapped_after;
+
+  assign mapped_after = st_in.mapped & ~((released_any && empty) ? (MAP_ENT'(1) << pg_idx) : '0);
+
+  // Start of a move toward target: the start block, the next mapped block,
+  // or the target straight away when nothing is held before it
+  function automatic logic [BLK_W:0] move_block(
+      input logic [MAP_ENT-1:0] mapped, input logic [SN_W-1:0] from, input logic [SN_W-1:0] to);
+    if (mapped[idx_of(blk_of(from))]) begin
+      return {1'b1, blk_of(from)};
+    end
+    return next_mapped(mapped, blk_of(from), blk_of(to));
+  endfunction
+
+  always_comb begin
+    st            = st_in;
+    find          = busy_r ? find_r : 1'b0;
+    act           = 1'b0;
+    done          = 1'b0;
+    wait_now      = 1'b0;
+    read_req      = 1'b0;
+    read_blk      = '0;
+    phase_nxt     = phase_r;
+    target_nxt    = target_r;
+    dir_done_nxt  = busy_r ? dir_done_r : 1'b0;
+    dir_push      = 1'b0;
+    dir           = '0;
+    rel_push      = 1'b0;
+    follow_push   = 1'b0;
+    follow        = '0;
+    sweep_push    = 1'b0;
+    slot_take     = 1'b0;
+    page_take     = 1'b0;
+    free_page     = 1'b0;
+    dw_en         = 1'b0;
+    cmd_done      = 1'b0;
+    released_step = 1'b0;
+    move_first    = '0;
+    to_target     = 1'b0;
+    final_nxt     = busy_r ? final_r : 1'b0;
+
+    dir.desc      = op.desc;
+    dir.sess      = op.sess;
+    dir.stored    = op.kind == OP_GRP;
+    dir.slot      = op.slot;
+    dir.status    = ST_DELIVERED;
+    dir.agr       = 1'b1;
+
+    // ------------------------------------------------------------------------
+    // First cycle of an operation, or its retry after a wait
+    // ------------------------------------------------------------------------
+    if ((first || redo) && !room) begin
+      wait_now = 1'b1;
+    end else if (first || redo) begin
+      act = 1'b1;
+      case (op.kind)
+        OP_MPDU, OP_GRP: begin
+          if (plain) begin
+            dir_push   = 1'b1;
+            dir.status = op.pass ? op.status : ST_DELIVERED;
+            dir.agr    = 1'b0;
+            done       = 1'b1;
+          end else if (offset[SN_W-1]) begin
+            dir_push   = 1'b1;
+            dir.status = ST_OLD;
+            done       = 1'b1;
+          end else if (offset == '0) begin
+            dir_push     = 1'b1;
+            dir.skip     = seq - st.last_out;
+            st.last_out  = seq + 1'b1;
+            st.start     = seq + 1'b1;
+            dir_done_nxt = 1'b1;
+            phase_nxt    = PH_RUN;
+            if (blk_of(seq + 1'b1) == blk_of(seq)) begin
+              released_step = 1'b1;
+              if (at_end && st.mapped[idx_of(blk_of(seq)+1'b1)]) begin
+                read_req = 1'b1;
+                read_blk = blk_of(seq) + 1'b1;
+              end else begin
+                done = 1'b1;
+              end
+            end else if (st.mapped[idx_of(blk_of(seq+1'b1))]) begin
+              read_req = 1'b1;
+              read_blk = blk_of(seq + 1'b1);
+            end else begin
+              done = 1'b1;
+            end
+          end else if (offset < SN_W'(win)) begin
+            if (held) begin
+              dir_push   = 1'b1;
+              dir.status = ST_DUPLICATE;
+              done       = 1'b1;
+            end else if (!op.resv) begin
+              dir_push   = 1'b1;
+              dir.status = ST_NO_SPACE;
+              done       = 1'b1;
+            end else if (!can_hold) begin
+              act      = 1'b0;
+              wait_now = 1'b1;
+            end else begin
+              slot_take = op.kind == OP_MPDU;
+              page_take = need_page;
+              dw_en     = 1'b1;
+              if (need_page) begin
+                st.mapped[pg_idx] = 1'b1;
+                st.page[pg_idx]   = i_page;
+              end
+              if (st.first == FIRST_NONE
+                  || (st.first != FIRST_SEARCH && offset < st.first_sn - st.start)) begin
+                st.first      = FIRST_KNOWN;
+                st.first_sn   = seq;
+                st.first_time = i_now;
+              end
+              if (!st.sweep) begin
+                st.sweep   = 1'b1;
+                sweep_push = 1'b1;
+              end
+              done = 1'b1;
+            end
+          end else begin
+            target_nxt = seq - SN_W'(win) + 1'b1;
+            phase_nxt  = PH_MOVE;
+            move_first = move_block(st.mapped, st.start, target_nxt);
+          end
+        end
+
+        OP_BAR: begin
+          if (st.agr && offset != '0 && !offset[SN_W-1]) begin
+            target_nxt = seq;
+            phase_nxt  = PH_MOVE;
+            move_first = move_block(st.mapped, st.start, seq);
+          end else begin
+            done = 1'b1;
+          end
+        end
+
+        OP_DEL: begin
+          if (st.agr) begin
+            target_nxt = st.start + SN_W'(win);
+            phase_nxt  = PH_MOVE;
+            move_first = move_block(st.mapped, st.start, target_nxt);
+          end else begin
+            done = 1'b1;
+          end
+        end
+
+        OP_CHECK: begin
+          if (expired) begin
+            target_nxt = st.first_sn;
+            phase_nxt  = PH_MOVE;
+            move_first = move_block(st.mapped, st.start, st.first_sn);
+          end else begin
+            done = 1'b1;
+          end
+        end
+
+        OP_ADD: begin
+          st.agr      = 1'b1;
+          st.win      = op.win;
+          st.start    = seq;
+          st.last_out = seq;
+          st.first    = FIRST_NONE;
+          st.mapped   = '0;
+          done        = 1'b1;
+        end
+
+        OP_FIND: begin
+          if (st.first == FIRST_SEARCH) begin
+            phase_nxt = PH_FIND;
+            read_req  = 1'b1;
+            read_blk  = blk_of(st.start);
+          end else begin
+            done = 1'b1;
+          end
+        end
+
+        default: begin
+          if (st.first == FIRST_PENDING && st.first_sn == seq) begin
+            st.first      = FIRST_KNOWN;
+            st.first_time = i_e_time;
+          end
+          done = 1'b1;
+        end
+      endcase
+
+      // A move goes to its first block, or straight to the target
+      if (phase_nxt == PH_MOVE && !done && !read_req) begin
+        if (move_first[BLK_W]) begin
+          read_req = 1'b1;
+          read_blk = move_first[BLK_W-1:0];
+        end else begin
+          st.start = target_nxt;
+          if (is_frame && !dir_done_nxt) begin
+            final_nxt = 1'b1;
+            phase_nxt = PH_WAIT;
+            read_req  = 1'b1;
+            read_blk  = blk_of(seq);
+          end else begin
+            done = 1'b1;
+          end
+        end
+      end
+
+      // ------------------------------------------------------------------------
+      // Engine step on the page read three cycles ago
+      // ------------------------------------------------------------------------
+    end else if (engine && !room) begin
+      read_req = 1'b1;
+      read_blk = rd_blk_r[1];
+    end else if (engine) begin
+      act = 1'b1;
+      if (phase_r == PH_FIND) begin
+        if (find_hit) begin
+          st.first        = FIRST_PENDING;
+          st.first_sn     = {rd_blk_r[1], find_pos[POS_W-1:0]};
+          follow_push     = 1'b1;
+          follow.kind     = OP_TIME;
+          follow.sess     = op.sess;
+          follow.desc.seq = {rd_blk_r[1], find_pos[POS_W-1:0]};
+          follow.slot     = slots_fwd[find_pos[POS_W-1:0]];
+          done            = 1'b1;
+        end else if (find_next[BLK_W]) begin
+          read_req = 1'b1;
+          read_blk = find_next[BLK_W-1:0];
+        end else begin
+          st.first = FIRST_NONE;
+          done     = 1'b1;
+        end
+      end else begin
+        released_step = 1'b1;
+        if (at_end && st_in.mapped[idx_of(rd_blk_r[1]+1'b1)]) begin
+          phase_nxt = PH_RUN;
+          read_req  = 1'b1;
+          read_blk  = rd_blk_r[1] + 1'b1;
+        end else if (!at_end && phase_r == PH_MOVE && rd_blk_r[1] != blk_of(target_r)) begin
+          move_first = next_mapped(mapped_after, rd_blk_r[1], blk_of(target_r));
+          if (move_first[BLK_W]) begin
+            read_req = 1'b1;
+            read_blk = move_first[BLK_W-1:0];
+          end else begin
+            to_target = 1'b1;
+          end
+        end
+        if (!read_req) begin
+          // Moves are over: the frame that moved the window is decided again
+          if (is_frame && !dir_done_r) begin
+            final_nxt = 1'b1;
+            phase_nxt = PH_WAIT;
+            read_req  = 1'b1;
+            read_blk  = blk_of(seq);
+          end else begin
+            done = 1'b1;
+          end
+        end
+      end
+    end
+
+    // ------------------------------------------------------------------------
+    // Release of a block step: entry, start, page and first held frame
+    // ------------------------------------------------------------------------
+    if (released_step) begin
+      st.start = to_target ? target_r : blk_start;
+      if (released_any) begin
+        rel_push    = 1'b1;
+        st.last_out = blk_last_out;
+        st.mapped   = mapped_after;
+        if (st.mapped == '0) begin
+          st.first = FIRST_NONE;
+        end else if (st.first != FIRST_SEARCH) begin
+          st.first = FIRST_SEARCH;
+          find     = 1'b1;
+        end
+      end
+    end
+    free_page = released_step && released_any && empty;
+
+    // A wait reads the page of the frame again, so that the retry decides
+    // on data as fresh as a first cycle's
+    if (wait_now) begin
+      read_req = 1'b1;
+      read_blk = blk_of(seq);
+    end
+
+    // ------------------------------------------------------------------------
+    // End of an operation
+    // ------------------------------------------------------------------------
+    if (done) begin
+      if (find && st.first == FIRST_SEARCH && !follow_push) begin
+        follow_push = 1'b1;
+        follow.kind = OP_FIND;
+        follow.sess = op.sess;
+      end
+      if (op.kind == OP_CHECK) begin
+        if (st.mapped != '0) begin
+          sweep_push = 1'b1;
+        end else begin
+          st.sweep = 1'b0;
+        end
+      end
+      if (op.kind == OP_DEL) begin
+        st.agr   = 1'b0;
+        st.first = FIRST_NONE;
+      end
+      cmd_done = (op.kind == OP_ADD || op.kind == OP_DEL) && op.last;
+    end
+  end
+
+  assign o_retire    = done && (first || busy_r);
+  assign o_flush     = first && !done;
+  assign o_hold      = busy_r;
+
+  // Reservations go back at the write stage, one cycle after the decision
+  // that disposes of the record. A slot or page taken by that decision is
+  // counted both as taken and as reserved for that cycle, which only delays
+  // a reservation. Releasing in the cycle of the take would put the whole
+  // decision on the path to the input unit's counters.
+  assign o_slot_take = slot_take;
+  assign o_page_take = page_take;
+
+  // ==========================================================================
+  // Page read stream
+  // ==========================================================================
+
+  // The engine reads ahead along the blocks it will most likely step on: the
+  // next mapped block toward the target, then the mapped blocks that a run
+  // would continue into, or the blocks a search covers. A step that finds
+  // its block already read takes one cycle. When it needs another block,
+  // that block is read first and the stream goes on from there.
+  logic [BLK_W-1:0] start_blk;
+  logic             need_flight;
+  logic             issue_need;
+  logic [  BLK_W:0] predicted;
+  logic             issue;
+  logic [BLK_W-1:0] issue_blk;
+
+  assign start_blk = blk_of(eng_st_r.start);
+  assign need_flight = (rd_pipe_r[0] && rd_blk_r[0] == need_blk_r)
+                     || (rd_pipe_r[1] && rd_blk_r[1] == need_blk_r);
+  assign issue_need = need_r && !need_flight;
+
+  always_comb begin
+    predicted = '0;
+    case (phase_r)
+      PH_MOVE: begin
+        if ((last_blk_r - start_blk) < (blk_of(target_r) - start_blk)) begin
+          predicted = next_mapped(eng_st_r.mapped, last_blk_r, blk_of(target_r));
+        end else begin
+          predicted = {eng_st_r.mapped[idx_of(last_blk_r+1'b1)], last_blk_r + 1'b1};
+        end
+      end
+      PH_RUN:  predicted = {eng_st_r.mapped[idx_of(last_blk_r+1'b1)], last_blk_r + 1'b1};
+      PH_FIND: predicted = next_mapped(eng_st_r.mapped, last_blk_r, start_blk + BLK_W'(MAP_ENT));
+      default: predicted = '0;
+    endcase
+  end
+
+  assign issue         = busy_r && (issue_need || predicted[BLK_W]);
+  assign issue_blk     = issue_need ? need_blk_r : predicted[BLK_W-1:0];
+
+  assign o_eng_rd_en   = issue && eng_st_r.mapped[idx_of(issue_blk)];
+  assign o_eng_rd_page = eng_st_r.page[idx_of(issue_blk)];
+
+  // ==========================================================================
+  // Engine registers
+  // ==========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r     <= 1'b0;
+      phase_r    <= PH_WAIT;
+      dir_done_r <= 1'b0;
+      final_r    <= 1'b0;
+      find_r     <= 1'b0;
+      need_r     <= 1'b0;
+      rd_pipe_r  <= '0;
+    end else begin
+      busy_r    <= (first || busy_r) && !done;
+      need_r    <= read_req || (need_r && !arrive && !done);
+      rd_pipe_r <= {rd_pipe_r[0], issue};
+      if (first || busy_r) begin
+        find_r     <= find;
+        dir_done_r <= dir_done_nxt;
+        final_r    <= final_nxt;
+        phase_r    <= wait_now ? PH_WAIT : phase_nxt;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (first) begin
+      eng_op_r <= i_e_op;
+    end
+    if (first || busy_r) begin
+      eng_st_r <= st;
+      target_r <= target_nxt;
+    end
+    if (read_req) begin
+      need_blk_r <= read_blk;
+    end
+    if (issue) begin
+      last_blk_r <= issue_blk;
+    end
+    rd_blk_r[0]    <= issue_blk;
+    rd_blk_r[1]    <= rd_blk_r[0];
+    rd_page_r[0]   <= eng_st_r.page[idx_of(issue_blk)];
+    rd_page_r[1]   <= rd_page_r[0];
+    rd_mapped_r[0] <= eng_st_r.mapped[idx_of(issue_blk)];
+    rd_mapped_r[1] <= rd_mapped_r[0];
+  end
+
+  // ==========================================================================
+  // Write stage and history
+  // ==========================================================================
+
+  always_comb begin
+    res           = '0;
+    res.valid     = act;
+    res.sess      = op.sess;
+    res.st        = st;
+    res.mw_en     = (dw_en && op.kind != OP_TIME) || (released_step && released_any);
+    res.mw_idx    = pg_idx;
+    res.mw_page   = need_page && dw_en ? i_page : page_now;
+    res.mw_mapped = !(released_step && released_any && empty);
+    res.mw_mask   = dw_en ? (mask_now | (PAGE_POS'(1) << pos_of(seq))) : mask_after;
+    res.pw_en     = dw_en;
+    res.pw_idx    = pg_idx;
+    res.pw_page   = res.mw_page;
+    res.pw_pos    = pos_of(seq);
+    res.pw_slot   = (op.kind == OP_GRP) ? op.slot : i_slot;
+  end
+
+  logic               f_dw_r;
+  logic  [SLOT_W-1:0] f_dw_slot_r;
+  desc_t              f_dw_desc_r;
+  logic  [TIME_W-1:0] f_dw_time_r;
+  logic               f_free_r;
+  logic  [PAGE_W-1:0] f_free_page_r;
+  logic               f_dir_r;
+  dir_t               f_dir_data_r;
+  logic               f_rel_r;
+  rel_t               f_rel_data_r;
+  logic               f_follow_r;
+  op_t                f_follow_data_r;
+  logic               f_sweep_r;
+  logic               f_cmd_done_r;
+  logic               f_slot_rel_r;
+  logic               f_page_rel_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_r.valid    <= 1'b0;
+      hist1_r.valid <= 1'b0;
+      hist2_r.valid <= 1'b0;
+      f_dw_r        <= 1'b0;
+      f_free_r      <= 1'b0;
+      f_dir_r       <= 1'b0;
+      f_rel_r       <= 1'b0;
+      f_follow_r    <= 1'b0;
+      f_sweep_r     <= 1'b0;
+      f_cmd_done_r  <= 1'b0;
+      f_slot_rel_r  <= 1'b0;
+      f_page_rel_r  <= 1'b0;
+    end else begin
+      wr_r         <= res;
+      hist1_r      <= wr_r;
+      hist2_r      <= hist1_r;
+      f_dw_r       <= act && dw_en;
+      f_free_r     <= act && free_page;
+      f_dir_r      <= act && dir_push;
+      f_rel_r      <= act && rel_push;
+      f_follow_r   <= act && follow_push;
+      f_sweep_r    <= act && sweep_push;
+      f_cmd_done_r <= act && cmd_done;
+      f_slot_rel_r <= done && op.resv && op.kind == OP_MPDU;
+      f_page_rel_r <= done && op.resv && is_frame;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    f_dw_slot_r            <= (op.kind == OP_GRP) ? op.slot : i_slot;
+    f_dw_desc_r            <= op.desc;
+    f_dw_time_r            <= i_now;
+    f_free_page_r          <= page_now;
+    f_dir_data_r           <= dir;
+    f_rel_data_r.sess      <= op.sess;
+    f_rel_data_r.status    <= op.flush ? ST_FLUSHED : ST_DELIVERED;
+    f_rel_data_r.expect_sn <= last_in;
+    f_rel_data_r.mask      <= released;
+    f_rel_data_r.slots     <= slots_fwd;
+    f_follow_data_r        <= follow;
+  end
+
+  assign o_wr              = wr_r;
+  assign o_hist1           = hist1_r;
+  assign o_hist2           = hist2_r;
+  assign o_dw_valid        = f_dw_r;
+  assign o_dw_slot         = f_dw_slot_r;
+  assign o_dw_desc         = f_dw_desc_r;
+  assign o_dw_time         = f_dw_time_r;
+  assign o_page_free_valid = f_free_r;
+  assign o_page_free       = f_free_page_r;
+  assign o_dir_push        = f_dir_r;
+  assign o_dir             = f_dir_data_r;
+  assign o_rel_push        = f_rel_r;
+  assign o_rel             = f_rel_data_r;
+  assign o_follow_valid    = f_follow_r;
+  assign o_follow          = f_follow_data_r;
+  assign o_sweep_push      = f_sweep_r;
+  assign o_sweep_sess      = wr_r.sess;
+  assign o_cmd_done        = f_cmd_done_r;
+  assign o_slot_resv_rel   = f_slot_rel_r;
+  assign o_page_resv_rel   = f_page_rel_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_slot_offered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_slot_take |-> i_slot_valid)
+  else $error("aud_rx_reo_step: slot taken without an offer");
+
+  a_page_offered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_page_take |-> i_page_valid)
+  else $error("aud_rx_reo_step: page taken without an offer");
+
+  a_release_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      act && released_step |-> (released & ~mask_now) == '0)
+  else $error("aud_rx_reo_step: release of a position not held");
+
+  a_free_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      act && free_page |-> mapped_now && mask_after == '0)
+  else $error("aud_rx_reo_step: page freed with positions held");
+
+  a_hold_free_position :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) act && dw_en |-> !held)
+  else $error("aud_rx_reo_step: hold on a held position");
+
+  // The start only moves forward by less than half the sequence space
+  a_start_forward :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      act && st.agr && st_in.agr && op.kind != OP_ADD |-> !(SN_W'(st.start - st_in.start) >= SN_W'(SN_HALF)))
+  else $error("aud_rx_reo_step: window start moved back");
+
+  a_target_after :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      act && (first || redo) && phase_nxt == PH_MOVE && !done
+      |-> SN_W'(target_nxt - st_in.start) < SN_W'(SN_HALF) && target_nxt != st_in.start)
+  else $error("aud_rx_reo_step: move target not after the start");
+
+  // A page read that missed a change of the map must be covered by forwarding
+  a_page_fresh :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (first && is_frame && st_in.agr || engine || redo) && mapped_now && !fwd_hit
+      |-> pg_rd_mapped && pg_rd_page == page_now)
+  else $error("aud_rx_reo_step: page read is stale and nothing forwards it");
+
+  a_frame_in_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      redo && final_r && st_in.agr |-> offset < SN_W'(win))
+  else $error("aud_rx_reo_step: moved frame outside the window");
+
+  a_time_no_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) first && op.kind == OP_TIME |-> done)
+  else $error("aud_rx_reo_step: time operation held back");
+
+  a_one_push :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(slot_take && free_page) && !(page_take && free_page))
+  else $error("aud_rx_reo_step: take and free in one step");
+`endif
+
+endmodule
