@@ -19,10 +19,14 @@ export SIM_DRIVER := $(abspath $(TOOLS_DIR)/sim)
 # wrappers, with the macros left as black boxes.
 MACRO_MODELS := dv/macros/asap7_macro_models.sv
 MACRO_NAMES  := $(shell sed -n 's/^module \(fake[a-z0-9_]*\).*/\1/p' $(MACRO_MODELS))
-ELAB_FLAGS   := --top aud_top --rules chip --no-latches
-ELAB_CMD      = $(GATESYN) lint $(ELAB_FLAGS) -f rtl/aud_top.f && \
-	$(GATESYN) lint $(ELAB_FLAGS) -DAUD_RAM_MACROS --ours $(MACRO_MODELS) \
-	$(addprefix --blackbox ,$(MACRO_NAMES)) -f rtl/aud_top.f
+ELAB_TOPS    ?= aud_top aud_rx_top
+ELAB_FLAGS   := --rules chip --no-latches
+ELAB_CMD      = status=0; for top in $(ELAB_TOPS); do \
+	echo "elab $$top"; \
+	$(GATESYN) lint --top $$top $(ELAB_FLAGS) -f rtl/$$top.f || status=1; \
+	$(GATESYN) lint --top $$top $(ELAB_FLAGS) -DAUD_RAM_MACROS --ours $(MACRO_MODELS) \
+	$(addprefix --blackbox ,$(MACRO_NAMES)) -f rtl/$$top.f || status=1; \
+	done; exit $$status
 
 # Full-size synthesis at the slow corner with RAMs mapped to macros, flat
 # and at high effort. A unit can be built alone with SYNTH_TOP=aud_<unit>,
