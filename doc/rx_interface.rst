@@ -532,7 +532,7 @@ A move keeps the bits of sequence numbers that stay in the window and clears
 the others. A session without a context gets one on its first such record,
 replacing the least recently used context of the radio that no query is
 reading. A query reads its context from its handshake until its bitmap has
-been read, which is at most ``10 + SIZE / 64`` cycles. Every update and every query of a context counts as a use. An
+been read, at most ``16 + SIZE / 64`` cycles after the handshake. Every update and every query of a context counts as a use. An
 MPDU starts the new context at ``ws = n - W + 1`` with only its bit set, and
 a BlockAckReq at ``ws = n`` with no bit set. An agreement delete and a
 station delete free the contexts of their sessions on every radio.
@@ -550,8 +550,9 @@ radio's next query is accepted once the last beat of the previous answer has
 left. The header beat is valid within 64 cycles of the query's handshake, and
 the bitmap beats follow one per cycle while ``i_ans_tready`` is high, whatever
 the delivery port and the other radios do. While a scoreboard reads the
-bitmap for an answer, its radio's input takes no record, for at most
-``10 + SIZE / 64`` cycles after the query's handshake.
+bitmap for an answer, its radio's input takes no record. This pause lasts
+at most ``12 + SIZE / 64`` cycles and ends at most ``16 + SIZE / 64`` cycles
+after the query's handshake.
 
 9. Commands
 ===========

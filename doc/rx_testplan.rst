@@ -73,8 +73,9 @@ last beat of its previous answer has left.
 
 The handshake and delivery cycles of every record are kept. An in-order
 frame, as defined in section 12 of the specification, must leave within 32
-cycles plus its backlog, which is the number of descriptors of earlier
-records that are due to leave and have not left at its handshake.
+cycles plus its backlog, which is the number of descriptors that leave at
+once, were handed over before it and have not left at its handshake.
+Releases of other sessions do not add to the bound.
 ``RxEnv.check_latency`` applies the bound to chosen frames, and with
 ``RxEnv.latency_check`` set it applies to every in-order frame whose host
 was ready from its handshake to its delivery.
@@ -189,9 +190,11 @@ the table below. Each is listed as a question to the designers.
    * - A retried fragment found in the duplicate cache
      - Its ``DUPLICATE`` keeps its session's order, because section 6.6 frees
        only the outcomes of section 7
-   * - Descriptors that lengthen the in-order bound (section 12)
-     - Those due to leave at the frame's handshake. Frames held for
-       reordering or collected as fragments are not counted.
+   * - Descriptors that leave at once (section 12)
+     - Every descriptor due at the frame's handshake that was not released
+       from a hold. Discarded and flushed fragments and the fragments of a
+       complete MSDU without an agreement are counted. Frames still held or
+       collected are not.
    * - Pause of a radio's input during a query (section 8.2)
      - It lies within the read of section 8.1, which ends by ``10 + SIZE /
        64`` cycles after the handshake. A pause of that length that starts

@@ -144,8 +144,9 @@ module aud_rx_in
   logic [ PAGEN_W:0] page_room;
   logic [       1:0] grant_count;
 
-  // The free counts and the reserved counts change on the same edges, so
-  // their difference is never negative.
+  // The session pipeline releases a reservation one cycle after its take,
+  // so for that cycle the reserved count can pass the free count by one. The
+  // room is then negative, and its sign bit refuses every request.
   assign slot_room = {1'b0, i_free_slots} - (SLOTN_W + 1)'(resv_slots_r);
   assign page_room = {1'b0, i_free_pages} - (PAGEN_W + 1)'(resv_pages_r);
 
@@ -154,8 +155,8 @@ module aud_rx_in
     logic [1:0] ahead;
     ahead = '0;
     for (int r = 0; r < N_RADIO; r++) begin
-      resv_grant[r] = resv_req[r] && (slot_room > (SLOTN_W + 1)'(ahead)) &&
-          (page_room > (PAGEN_W + 1)'(ahead));
+      resv_grant[r] = resv_req[r] && !slot_room[SLOTN_W] && !page_room[PAGEN_W] &&
+          (slot_room > (SLOTN_W + 1)'(ahead)) && (page_room > (PAGEN_W + 1)'(ahead));
       ahead = ahead + 2'(resv_req[r]);
     end
   end
@@ -377,7 +378,8 @@ module aud_rx_in
 
   a_resv_covered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      int'(slot_room) <= int'(i_free_slots) && int'(page_room) <= int'(i_free_pages))
+      int'(resv_slots_r) <= int'(i_free_slots) + 1 &&
+      int'(resv_pages_r) <= int'(i_free_pages) + 1)
   else $error("aud_rx_in: more reservations than free slots or pages");
 
   // Refusals only when fewer than RESV_MAX slots or pages are free

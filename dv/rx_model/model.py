@@ -9,7 +9,7 @@ from rx_tb import regs
 from .records import (ANS_NO_CONTEXT, ANS_OK, BAR, CNT_MOD, DEFRAG_CONTEXTS, DEFRAG_ERROR,
                       DELIVERED, DUPLICATE, FLUSHED, HALF, INVALID, LEN_MAX, MPDU, N_RADIO, N_TID,
                       NO_SPACE, OLD, PAGE_SNS, PAGES, RESERVE_MAX, SB_CONTEXTS, SLOTS, TIME_MOD,
-                      WIN_SIZE, Delivery, RxRecord, sn_add, sn_dist)
+                      WIN_SIZE, Delivery, RxRecord, answer_beats, sn_add, sn_dist)
 
 # ============================================================================
 # Timing allowances
@@ -22,9 +22,10 @@ EXPIRY_LATE       = 512
 SWEEP_BASE        = 64
 SWEEP_PER_SESSION = 4
 LATE_SLACK        = 64
-SETTLE            = 3      # NUM_STA and STA_EN apply from the third cycle
+SETTLE            = 3      # NUM_STA and STA_EN apply from the third cycle after the write
 RADIO_SKEW        = 256    # records of two radios may be processed out of handshake order
 COPY_AGE          = 16
+READ_BASE         = 10     # a query reads its context for this plus one cycle per beat
 COUNT_LAG         = 64     # handshake to an INVALID_COUNT or BAR_IGNORED_COUNT step
 IRQ_SLACK         = 64
 FOREVER           = 1 << 62
@@ -126,6 +127,10 @@ class Entry:
     following: int = None
     irq: int = 0
     irq_from: int = 0
+    created: int = 0
+    released: bool = False
+    backlog: int = 0
+    due: int = 0
 
 
 @dataclass
@@ -148,7 +153,8 @@ class Expectation:
 class Board:
     def __init__(self):
         self.contexts = {}
-        self.answering = Counter()
+        self.reading = {}
+        self.evicted = {}
         self.freed = {}
 
 
@@ -170,6 +176,7 @@ class Model:
 
     def reset(self, cycle):
         self.reset_cycle = cycle
+        self.now = cycle
         self.init_done = False
         self.agreements = {}
         self.contexts = {}
@@ -281,7 +288,7 @@ class Model:
 
     def apply_write(self, address, value, cycle):
         if address == regs.NUM_STA:
-            self.num_sta.set(cycle + 1, cycle + SETTLE, value)
+            self.num_sta.set(cycle, cycle + SETTLE, value)
         elif address == regs.TICK_DIV:
             self.time_base = None
             self.tick_div = value & 0xFFFF
@@ -306,7 +313,7 @@ class Model:
             self.take_snapshot(value & 0x3FF, value >> 16 & 0xF, cycle)
         elif regs.is_sta_en(address):
             word = (address - regs.STA_EN) // 4
-            self.sta_en[word].set(cycle + 1, cycle + SETTLE, value)
+            self.sta_en[word].set(cycle, cycle + SETTLE, value)
 
     def apb_read(self, address, value, cycle, pslverr):
         """Check a completed read; returns a problem or None."""
@@ -492,6 +499,7 @@ class Model:
     # ========================================================================
 
     def command(self, op, arg, cycle):
+        self.now = cycle
         sta, tid, code, ssn = arg & 0x3FF, arg >> 12 & 7, arg >> 16 & 3, arg >> 20 & 0xFFF
         self.cmd_busy = (op, sta, tid)
         self.cmd_cycle = cycle
@@ -548,13 +556,14 @@ class Model:
 
     def record(self, radio, word, cycle):
         rec = RxRecord.unpack(word)
-        if rec.kind == MPDU:
+        self.now = cycle
+        if rec.kind != BAR:
             if rec.addr in self.unfinished:
                 raise RaceError(f"buffer address {rec.addr:#x} reused while in the engine")
             self.unfinished[rec.addr] = (rec, radio, cycle)
         if not self.valid(rec, cycle):
             self.invalid_events.append(cycle)
-            if rec.kind == MPDU:
+            if rec.kind != BAR:
                 self.emit(Delivery.of(rec, radio, INVALID), None, cycle)
             else:
                 self.irq_event(IRQ_INVALID, cycle, cycle + COUNT_LAG)
@@ -705,7 +714,7 @@ class Model:
         self.unhold(agr, msdu)
         skip = sn_dist(msdu.sn, agr.expect)
         agr.expect = sn_add(msdu.sn, 1)
-        self.emit_msdu(msdu, status, skip, msdu.hold_cycle)
+        self.emit_msdu(msdu, status, skip, msdu.hold_cycle, released=True)
 
     def release_before(self, agr, target):
         limit = sn_dist(target, agr.start)
@@ -816,6 +825,11 @@ class Model:
             self.discard(ctx, DEFRAG_ERROR, cycle, expired=True)
             ctx = None
 
+        # Repeated last fragment, fragment 0 included, leaves in free order
+        if ctx is not None and rec.retry and rec.sn == ctx.sn and rec.fn == ctx.last_fn:
+            self.emit(Delivery.of(rec, part.radio, DUPLICATE), None, cycle)
+            return
+
         if rec.fn == 0:
             if ctx is not None:
                 self.discard(ctx, DEFRAG_ERROR, cycle)
@@ -833,9 +847,6 @@ class Model:
 
         if ctx is None:
             self.discard_alone(part, cycle)
-            return
-        if rec.retry and rec.sn == ctx.sn and rec.fn == ctx.last_fn:
-            self.emit(Delivery.of(rec, part.radio, DUPLICATE), key, cycle)
             return
         if rec.sn == ctx.sn and rec.fn == ctx.last_fn + 1:
             ctx.parts.append(part)
@@ -944,11 +955,9 @@ class Model:
                 raise RaceError(f"undecided reservation of a frame of session"
                                 f" {agr.sta}/{agr.tid} without a scoreboard context")
             if len(board.contexts) >= SB_CONTEXTS:
-                victims = [(other.last_use, key) for key, other in board.contexts.items()
-                           if not board.answering[key]]
-                if not victims:
-                    raise RaceError(f"radio {radio} has every context under a query")
-                del board.contexts[min(victims)[1]]
+                victim = self.victim(board, radio, cycle)
+                del board.contexts[victim]
+                board.evicted[victim] = cycle
             if is_bar:
                 board.contexts[session] = ScoreContext(n, agr.win, 0, use)
             else:
@@ -964,10 +973,25 @@ class Model:
         else:
             ctx.deferred = (defer_for, update, use)
 
+    def victim(self, board, radio, cycle):
+        """Least recently used context, which must not be one that a query may be reading."""
+        for key in list(board.reading):
+            board.reading[key] = [span for span in board.reading[key] if span[1] >= cycle]
+            if not board.reading[key]:
+                del board.reading[key]
+        lru = min((ctx.last_use, key) for key, ctx in board.contexts.items())[1]
+        if lru in board.reading:
+            raise RaceError(f"radio {radio} replaces the context of session {lru} at cycle"
+                            f" {cycle}, while a query may still be reading it")
+        return lru
+
     def query(self, radio, sta, tid, size, cycle):
         board = self.boards[radio]
         session = (sta, tid)
         self.seq += 1
+        if board.evicted.get(session) == cycle:
+            raise RaceError(f"radio {radio} replaced the context of session {session} in the"
+                            f" cycle of its query")
         ctx = board.contexts.get(session)
         choices = []
 
@@ -990,19 +1014,23 @@ class Model:
                 choices.append(answer(shadow))
             if self.cmd_busy and self.cmd_busy[0] == OP_STA_DEL and self.cmd_busy[1] == sta:
                 choices.append((ANS_NO_CONTEXT, 0, 0))
-        board.answering[session] += 1
+        if ctx is not None:
+            board.reading.setdefault(session, []).append(
+                (cycle, cycle + READ_BASE + answer_beats(size)))
         return Expectation(choices, cycle)
-
-    def query_done(self, radio, sta, tid):
-        board = self.boards[radio]
-        board.answering[(sta, tid)] -= 1
 
     # ========================================================================
     # Expected descriptors
     # ========================================================================
 
-    def emit(self, delivery, queue, cycle, in_order=False, optional=False, irq_from=None):
-        entry = Entry(delivery, queue, cycle, in_order, optional)
+    def emit(self, delivery, queue, cycle, in_order=False, optional=False, irq_from=None,
+             released=False):
+        entry = Entry(delivery, queue, cycle, in_order, optional, created=self.now,
+                      released=released)
+        if in_order:
+            earlier = [other for other in self.expected.values() if other.created < self.now]
+            entry.backlog = sum(1 for other in earlier if not other.released)
+            entry.due = len(earlier)
         bit = {NO_SPACE: IRQ_NO_SPACE, DEFRAG_ERROR: IRQ_DEFRAG_ERROR,
                INVALID: IRQ_INVALID}.get(delivery.status, 0)
         if bit:
@@ -1014,7 +1042,8 @@ class Model:
             self.queues.setdefault(queue, deque()).append(delivery.addr)
         return entry
 
-    def emit_msdu(self, msdu, status, skip, cycle, in_order=False, queue=True, irq_from=None):
+    def emit_msdu(self, msdu, status, skip, cycle, in_order=False, queue=True, irq_from=None,
+                  released=False):
         entries = []
         count = len(msdu.parts)
         for index, part in enumerate(msdu.parts):
@@ -1022,12 +1051,13 @@ class Model:
                                    last=int(index == count - 1), skip=skip if index == 0 else 0)
             row = (part.record.sta, part.record.tidx)
             entries.append(self.emit(delivery, row if queue else None, cycle, in_order,
-                                     irq_from=irq_from))
+                                     irq_from=irq_from, released=released))
         for before, after in zip(entries, entries[1:]):
             before.following = after.delivery.addr
 
     def delivered(self, word, last, cycle):
         """Check one delivery beat; returns the matched entry."""
+        self.now = cycle
         seen = Delivery.unpack(word)
         addr = seen.addr
         if self.open_group is not None and addr != self.open_group:
@@ -1079,11 +1109,7 @@ class Model:
         row = (seen.sta, seen.tidx)
         if seen.status in STATUS_COUNTER:
             self.count(row, STATUS_COUNTER[seen.status], cycle)
-        if seen.status == FLUSHED:
-            # Sections 6.3 and 11 disagree on the SKIP of a FLUSHED descriptor
-            self.count(row, SKIPPED, cycle, 0, seen.skip)
-        else:
-            self.count(row, SKIPPED, cycle, seen.skip)
+        self.count(row, SKIPPED, cycle, seen.skip)
         if entry.irq:
             self.irq_event(entry.irq, entry.irq_from, cycle)
         return entry

@@ -205,6 +205,7 @@ class Answer:
     header: AnswerHeader
     bitmap: int
     cycles: list
+    asked: int = None
 
     @property
     def status(self):

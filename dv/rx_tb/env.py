@@ -28,7 +28,14 @@ CHECK_PERIOD = 256
 STUCK_CYCLES = 20000
 
 # Event order within one cycle
-RECORD, QUERY, REGISTER, ANSWERED = range(4)
+SETTING, RECORD, QUERY, REGISTER = range(4)
+
+# Applied ahead of the records of their cycle, which may see either value
+SETTINGS = (regs.NUM_STA, *range(regs.STA_EN, regs.STA_EN + 128, 4))
+
+COPY_QUIET_LIMIT = 8
+APB_LIMIT = 1000
+COPY_WAIT_LIMIT = 20000
 
 
 class WatchdogExpired(AssertionError):
@@ -79,6 +86,7 @@ class RxEnv:
         self.sent = {}
         self.handshakes = {}
         self.latencies = {}
+        self.backlogs = {}
         self.results = {}
         self.taken = []
         self.last_record = 0
@@ -91,6 +99,7 @@ class RxEnv:
         self._stalled = False
         self.answer_paused = [False] * N_RADIO
         self.answer_pause_start = [None] * N_RADIO
+        self.answer_end = [-1] * N_RADIO
         self.latency_check = False
         self.in_reset = True
         self.failure = None
@@ -187,6 +196,7 @@ class RxEnv:
         self.model.reset(self.release_cycle)
         self.sent = {}
         self.handshakes = {}
+        self.answer_end = [-1] * N_RADIO
         self.in_reset = False
         if wait_init:
             await self.wait_init()
@@ -321,11 +331,12 @@ class RxEnv:
             await RisingEdge(dut.clk)
             dut.apb_penable.value = 1
             start = self.cycle
+            limit = COPY_WAIT_LIMIT if write and address == regs.CNT_SEL else APB_LIMIT
             while True:
                 await FallingEdge(dut.clk)
                 if int(dut.apb_pready.value):
                     break
-                if self.cycle - start > 1000:
+                if self.cycle - start > limit:
                     raise AssertionError(f"APB access to {address:#05x} not answered")
             cycle = self.cycle
             pslverr = bool(int(dut.apb_pslverr.value))
@@ -339,8 +350,13 @@ class RxEnv:
 
     async def apb_write(self, address, value, strb=0xF, expect=None, prot=0):
         """Write and check PSLVERR against the model, or against expect when given."""
-        _, pslverr, cycle, _ = await self.apb_access(True, address, value, strb, prot)
+        _, pslverr, cycle, length = await self.apb_access(True, address, value, strb, prot)
         outcome = {}
+        if address == regs.CNT_SEL and not pslverr and length > COPY_QUIET_LIMIT:
+            busy = max(self.last_record, self.last_delivery)
+            if busy < cycle - length - 2 * COPY_QUIET_LIMIT:
+                raise ModelError(f"CNT_SEL write took {length} cycles with no record or"
+                                 f" descriptor since cycle {busy}")
 
         def apply():
             if expect is not None and expect != pslverr:
@@ -350,7 +366,7 @@ class RxEnv:
             else:
                 outcome["problem"] = self.model.apb_write(address, value, strb, cycle, pslverr)
 
-        self.push(cycle, REGISTER, apply)
+        self.push(cycle, SETTING if address in SETTINGS else REGISTER, apply)
         await self.flush_now()
         if outcome.get("problem"):
             raise ModelError(outcome["problem"])
@@ -415,8 +431,8 @@ class RxEnv:
 
     def mpdu(self, sta, tid=0, sn=0, **fields):
         fields.setdefault("length", self.rng.randrange(60, 1600))
-        return RxRecord(kind=MPDU, sta=sta, tid=tid, sn=sn % 4096, addr=self.new_addr(),
-                        **fields)
+        fields.setdefault("kind", MPDU)
+        return RxRecord(sta=sta, tid=tid, sn=sn % 4096, addr=self.new_addr(), **fields)
 
     def bar(self, sta, tid, ssn):
         return RxRecord(kind=BAR, sta=sta, tid=tid, sn=ssn % 4096, length=0,
@@ -448,14 +464,15 @@ class RxEnv:
                                  f" expected, seen): {wrong[:6]}")
 
     def check_latency(self, records, limit=IN_ORDER_LIMIT):
-        """Handshake to delivery of each record, against the in-order bound."""
-        late = [(record.sta, record.tid, record.sn, delivery - handshake)
+        """Handshake to delivery of each record, against the in-order bound and its backlog."""
+        late = [(record.sta, record.tid, record.sn, delivery - handshake,
+                 self.backlogs.get(record.addr, 0))
                 for record in records
                 for handshake, delivery in [self.latencies[record.addr]]
-                if delivery - handshake > limit]
+                if delivery - handshake > limit + self.backlogs.get(record.addr, 0)]
         if late:
-            raise ModelError(f"in-order frames later than {limit} cycles (sta, tid, sn,"
-                             f" cycles): {late[:6]}")
+            raise ModelError(f"in-order frames later than {limit} cycles plus their backlog"
+                             f" (sta, tid, sn, cycles, backlog): {late[:6]}")
 
     async def send(self, radio, record):
         pending = self.send_nowait(radio, record)
@@ -504,7 +521,7 @@ class RxEnv:
         self.last_record = cycle
         if self.trace:
             self.log.info("rx%d %6d %s", radio, cycle, record)
-        if record.kind == MPDU:
+        if record.kind != BAR:
             self.sent[record.addr] = record
             self.handshakes[record.addr] = cycle
         self.push(cycle, RECORD, lambda: self.model.record(radio, word, cycle))
@@ -569,10 +586,15 @@ class RxEnv:
             self.log.info("dlv %6d %s", cycle, entry.delivery)
         handshake = self.handshakes.get(addr, entry.handshake)
         self.latencies[addr] = (handshake, cycle)
-        if (entry.in_order and self.latency_check and cycle - handshake > IN_ORDER_LIMIT
+        if entry.in_order:
+            self.backlogs[addr] = entry.backlog
+        limit = IN_ORDER_LIMIT + entry.backlog
+        if (entry.in_order and self.latency_check and cycle - handshake > limit
                 and not self.stalled(handshake, cycle)):
             raise ModelError(f"in-order descriptor {entry.delivery} left {cycle - handshake}"
-                             f" cycles after its handshake")
+                             f" cycles after its handshake, with {entry.backlog} descriptors"
+                             f" that leave at once handed over before it still due"
+                             f" ({entry.due} due in all)")
 
     # ========================================================================
     # BlockAck queries
@@ -613,6 +635,9 @@ class RxEnv:
             cycle = self.cycle
             await RisingEdge(dut.clk)
             valid.value = 0
+            if not self.queries[radio] and cycle <= self.answer_end[radio]:
+                raise ModelError(f"radio {radio} took a query at cycle {cycle}, before the last"
+                                 f" beat of the previous answer left at {self.answer_end[radio]}")
             waiter = {"query": query, "cycle": cycle, "done": Event(), "check": check,
                       "paused": self.answer_paused[radio]}
             self.queries[radio].append(waiter)
@@ -638,8 +663,11 @@ class RxEnv:
             first = frame.tuser[0]
             self.flush(first - 1)
             end = frame.tuser[-1]
-            query = waiter["query"]
-            self.push(end, ANSWERED, lambda: self.model.query_done(radio, query.sta, query.tid))
+            self.answer_end[radio] = end
+            waiting = self.queries[radio]
+            if waiting and waiting[0]["cycle"] <= end:
+                raise ModelError(f"radio {radio} took a query at cycle {waiting[0]['cycle']},"
+                                 f" before the last beat of the previous answer left at {end}")
             try:
                 waiter["answer"] = self.check_answer(radio, waiter, frame)
             except AssertionError as error:
@@ -674,7 +702,7 @@ class RxEnv:
         bitmap = 0
         for index, beat in enumerate(beats[1:]):
             bitmap |= beat << (64 * index)
-        answer = Answer(header, bitmap, stamps)
+        answer = Answer(header, bitmap, stamps, waiter["cycle"])
         expect = waiter.get("expect")
         if waiter["check"] and expect is not None and expect.choices is not None:
             seen = (header.status, header.ssn, bitmap)
@@ -705,11 +733,12 @@ class RxEnv:
             if problems:
                 raise ModelError("; ".join(problems[:4]))
 
-            # Descriptors due and nothing moving while the host takes beats
+            # Work waiting and nothing moving while the host takes beats
             moved = max(self.last_delivery, self.last_record, self.release_cycle)
             for _, end in self.full_stalls:
                 moved = max(moved, now if end is None else end)
-            if self.model.expected and now - moved > STUCK_CYCLES:
+            offered = any(self.pending[radio] for radio in range(N_RADIO))
+            if (self.model.expected or offered) and now - moved > STUCK_CYCLES:
                 raise ModelError(f"no record taken and no descriptor delivered for"
                                  f" {now - moved} cycles; model: {self.model.summary()}")
 

@@ -55,6 +55,9 @@ async def fragment_rules(dut):
         (f(18, 0, 1), DEFRAG_ERROR), (f(19, 1, 0), DEFRAG_ERROR),
         (f(20, 0, 1), DEFRAG_ERROR), (f(20, 1, 1), DEFRAG_ERROR), (retry_first, DELIVERED),
         (f(20, 1, 1), DELIVERED), (f(20, 2, 0), DELIVERED),
+        (f(21, 0, 1), DELIVERED), (env.mpdu(1, 1, 22), DELIVERED),
+        (f(21, 0, 1, retry=1), DUPLICATE), (f(21, 1, 0), DELIVERED),
+        (f(23, 0, 1), DEFRAG_ERROR), (f(23, 0, 1), DELIVERED), (f(23, 1, 0), DELIVERED),
     ])
 
     # Non-QoS class, data and management share one key
@@ -82,8 +85,15 @@ async def fragment_rules(dut):
         (g(4000, 0, 1), OLD), (g(4000, 1, 0), OLD),
         (g(3, 1, 0), DEFRAG_ERROR),
         (g(7, 0, 1), DEFRAG_ERROR), (g(8, 1, 0), DEFRAG_ERROR),
+        (g(9, 0, 1), DELIVERED), (g(9, 0, 1, retry=1), DUPLICATE), (g(9, 1, 0), DELIVERED),
     ])
-    await env.send(0, env.bar(2, 0, 6))
+    await env.send(0, env.bar(2, 0, 10))
+
+    # A complete MSDU stays ahead of a record handed over right after it
+    tight = env.fragments(1, 4, 30, 3) + [env.mpdu(1, 4, 31)]
+    tight += env.fragments(2, 0, 10, 3) + [env.mpdu(2, 0, 11)]
+    await env.send_all([(0, record) for record in tight])
+    cases += [(record, DELIVERED) for record in tight]
 
     await env.drain(10000)
     env.expect(cases)

@@ -83,14 +83,20 @@ async def invalid_records(dut):
     for record in late:
         await env.send(0, record)
 
-    # Reserved kinds are counted and never leave
-    for kind in (2, 3):
-        await env.send(1, RxRecord(kind=kind, sta=1, tid=0, sn=20 + kind, length=100,
-                                   addr=env.new_addr()))
+    # Reserved kinds leave as invalid records, whatever their other fields
+    reserved = [RxRecord(kind=2, sta=1, tid=0, sn=22, length=100, addr=env.new_addr()),
+                RxRecord(kind=3, sta=1, tid=4, sn=23, fn=1, more=1, retry=1, length=0,
+                         addr=env.new_addr()),
+                RxRecord(kind=2, sta=30, tid=0, sn=24, qos=0, length=200, addr=env.new_addr())]
+    for record in reserved:
+        await env.send(1, record)
     await env.drain(5000)
     await env.apb_read(regs.INVALID_COUNT)
     env.expect([(record, DELIVERED) for record in valid] +
-               [(record, INVALID) for record in bad] +
+               [(record, INVALID) for record in bad + reserved] +
                [(late[0], DELIVERED), (late[1], INVALID), (late[2], INVALID)])
+    flags = [(env.results[record.addr].first, env.results[record.addr].last)
+             for record in reserved]
+    assert flags == [(1, 1)] * len(reserved), f"FIRST and LAST of reserved kinds {flags}"
     await env.check_counters(1, 0)
     await env.check_irq()

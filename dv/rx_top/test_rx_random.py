@@ -71,17 +71,21 @@ class Originator:
             del records[rng.randrange(1, count)]
         elif spoil < 0.3:
             records.insert(2, records[1].copy(retry=1, addr=self.env.new_addr()))
+        elif spoil < 0.4:
+            records.insert(1, records[0].copy(retry=1, addr=self.env.new_addr()))
         self.next = sn_add(self.next, 1)
         return records
 
 
 def invalid(env):
     rng = env.rng
-    choice = rng.randrange(3)
+    choice = rng.randrange(4)
     if choice == 0:
         return env.mpdu(rng.choice([21, 22, 23, 30]), 0, 5)
     if choice == 1:
         return env.mpdu(1, 2, 5, length=rng.choice([0, LEN_MAX + 1]))
+    if choice == 2:
+        return env.mpdu(rng.choice(ENABLED), rng.randrange(8), 5, kind=rng.choice([2, 3]))
     return env.mpdu(2, 3, 5, mgmt=1)
 
 
@@ -119,6 +123,7 @@ async def settle(env, reo, limit=6000):
 
 async def random_traffic(dut, bursts):
     env = RxEnv(dut, watchdog_cycles=60000 + bursts * 12000)
+    env.latency_check = True
     await env.start()
     rng = env.rng
     reo = [rng.randint(30, 40) for _ in range(7)] + [0]

@@ -20,6 +20,12 @@ LIMITS = [
 ]
 
 
+async def feed(env, records):
+    for record in records:
+        await env.send(0, record)
+        await env.cycles(1)
+
+
 async def irq_follows(env, expected):
     await env.cycles(4)
     seen = int(env.dut.irq.value)
@@ -137,6 +143,21 @@ async def counters_and_interrupts(dut):
         await env.send(record.sta % 3, record)
     sample = await env.check_counters(1, 0)
     env.log.info("counters right after the traffic %s", sample)
+
+    # Counter copies while records arrive at half rate and then at the full rate
+    slow = cocotb.start_soon(feed(env, [m(3, 1, sn) for sn in range(300)]))
+    await env.cycles(100)
+    await env.check_counters(3, 1)
+    assert env.last_apb_length <= 8, f"CNT_SEL write took {env.last_apb_length} cycles"
+    await slow
+    fast = cocotb.start_soon(env.send_all([(0, m(3, 1, sn)) for sn in range(300, 700)]))
+    await env.cycles(100)
+    await env.check_counters(3, 1)
+    busy = max(env.last_record, env.last_delivery)
+    env.log.info("CNT_SEL write at the full rate took %d cycles", env.last_apb_length)
+    assert env.last_apb_cycle <= busy + 16, \
+        f"CNT_SEL write completed at {env.last_apb_cycle}, last event at {busy}"
+    await fast
 
     # Space in use with frames held, then the peaks
     held = [m(1, 0, sn) for sn in range(80, 200, 2)]

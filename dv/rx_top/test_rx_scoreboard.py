@@ -4,6 +4,7 @@
 
 import cocotb
 
+from rx_model.model import READ_BASE
 from rx_model.records import ANS_NO_CONTEXT, ANS_OK, WIN_SIZE, sn_add
 from rx_tb.env import RxEnv
 
@@ -17,7 +18,7 @@ async def start(dut):
 
 @cocotb.test()
 async def least_recently_used(dut):
-    """64 contexts per radio, replaced in order of last use, never one under a query."""
+    """64 contexts per radio, replaced in order of last use, also one whose answer waits."""
     env = await start(dut)
     sessions = [(sta, tid) for sta in range(0, 9) for tid in range(8)][:70]
     for sta, tid in sessions:
@@ -42,23 +43,24 @@ async def least_recently_used(dut):
         answer = await env.query(0, *session, 0)
         assert answer.status == ANS_OK, f"context of {session} replaced"
 
-    # A context under a query is passed over while its answer waits, even when
-    # every other context has been used since
+    # A query protects its context only until the bitmap is read, so a context
+    # whose answer is held back can still be replaced
     order = sorted(env.model.boards[0].contexts.items(), key=lambda item: item[1].last_use)
     waiting = order[0][0]
     others = [session for session, _ in order[1:]]
     env.answer_pause(0, True)
     pending = cocotb.start_soon(env.query(0, *waiting, 3))
-    await env.cycles(20)
+    await env.cycles(READ_BASE + WIN_SIZE[3] // 64 + 20)
     for session in others:
         await env.send(0, env.mpdu(*session, 50))
     await env.send(0, env.mpdu(*sessions[67], 0))
     env.answer_pause(0, False)
-    await pending
+    held_back = await pending
+    assert held_back.status == ANS_OK, "answer held back lost its context"
     answer = await env.query(0, *waiting, 0)
-    assert answer.status == ANS_OK, "context under a query was replaced"
+    assert answer.status == ANS_NO_CONTEXT, "context kept after its bitmap was read"
     answer = await env.query(0, *others[0], 0)
-    assert answer.status == ANS_NO_CONTEXT, "context after the one under a query was kept"
+    assert answer.status == ANS_OK, "context used after the query was replaced"
 
     # Other radios keep their own contexts
     answer = await env.query(1, *touched[0], 0)
@@ -70,7 +72,7 @@ async def least_recently_used(dut):
 
 @cocotb.test()
 async def answers(dut):
-    """Bitmap sizes against window sizes, moves, old frames and answer timing."""
+    """Bitmap sizes against window sizes, moves, old frames, answer timing and input pauses."""
     env = await start(dut)
     for code in range(4):
         await env.agr_add(10, code, code, 4000)
@@ -124,4 +126,30 @@ async def answers(dut):
     for radio in range(3):
         answer = await env.query(radio, 12, radio, 0)
         assert answer.status == ANS_NO_CONTEXT
+
+    # A radio's input pauses only while its scoreboard reads a bitmap. The
+    # releases of the deletes must have left first, because they would share
+    # the delivery port with the stream and slow its input.
+    await env.drain(20000)
+    await env.agr_add(13, 0, 3, 0)
+    first = len(env.taken)
+    stream = cocotb.start_soon(env.send_all([(0, env.mpdu(13, 0, sn)) for sn in range(600)]))
+    await env.cycles(20)
+    windows = []
+    for asked in range(4):
+        answer = await env.query(0, 13, 0, asked)
+        windows.append((answer.asked, asked))
+        await env.cycles(env.rng.randrange(3, 12))
+    await stream
+    taken = sorted(cycle for cycle, radio in env.taken[first:] if radio == 0)
+    assert windows[-1][0] < taken[-1], "queries ended after the stream"
+    gaps = sorted(set(range(taken[0], taken[-1])) - set(taken))
+    allowed = set()
+    for cycle, asked in windows:
+        allowed.update(range(cycle, cycle + READ_BASE + WIN_SIZE[asked] // 64 + 1))
+    outside = [gap for gap in gaps if gap not in allowed]
+    assert not outside, (f"radio 0 input paused {len(gaps)} cycles in all, {len(outside)} of"
+                         f" them outside the reads, first {outside[:4]}; queries (cycle, size)"
+                         f" {windows}")
+    env.log.info("radio 0 paused %d cycles for %d queries", len(gaps), len(windows))
     await env.drain(20000)
