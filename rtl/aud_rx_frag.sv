@@ -42,8 +42,9 @@ module aud_rx_frag
     input  logic  i_disc_ready,
     output disc_t o_disc,
 
-    // No fragment or completed MSDU inside
-    output logic o_idle
+    // No fragment or completed MSDU inside, and last fragments settled
+    output logic       o_idle,
+    output logic [1:0] o_last_done
 );
 
   // ==========================================================================
@@ -584,6 +585,11 @@ module aud_rx_frag
   // A command waits at the input for this, so that the MSDUs completed by
   // earlier fragments reach the session pipeline ahead of it.
   assign o_idle = in_empty && !s1_valid_r && !s2_valid_r && !done_busy;
+
+  // A last fragment is settled when its MSDU is handed over, or when it
+  // leaves on its own without completing one.
+  assign o_last_done = 2'(grp_fire) +
+      2'(s2_done && !s2_op_r.is_cmd && !s2_op_r.desc.more && act != ACT_COMPLETE);
 
   assign done_in.desc = ram_rd_desc;
   assign done_in.slot = fetch_slot_r[2];

@@ -39,12 +39,13 @@ module aud_rx_in
 
     // Arbitrated records
     output logic o_reo_valid,
-    input  logic i_reo_ready,
+    input logic i_reo_ready,
     output rec_t o_reo_rec,
     output logic o_frag_valid,
-    input  logic i_frag_ready,
+    input logic i_frag_ready,
     output rec_t o_frag_rec,
-    input  logic i_frag_idle,
+    input logic i_frag_idle,
+    input logic [1:0] i_frag_last_done,
 
     // Events
     output logic              o_rcv_valid,
@@ -303,29 +304,29 @@ module aud_rx_in
   // ==========================================================================
 
   aud_rx_in_post u_post (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_sweep_valid(!init_done_r),
-      .i_sweep_sta  (sweep_sta_r),
-      .i_valid      (grant != '0),
-      .i_rec        (win_rec),
-      .i_may_reo    (win_may_reo),
-      .i_may_frag   (win_may_frag),
-      .o_reo_room   (reo_room),
-      .o_frag_room  (frag_room),
-      .o_frag_empty (frag_drained),
-      .o_reo_valid  (o_reo_valid),
-      .i_reo_ready  (i_reo_ready),
-      .o_reo_rec    (o_reo_rec),
-      .o_frag_valid (o_frag_valid),
-      .i_frag_ready (i_frag_ready),
-      .o_frag_rec   (o_frag_rec),
-      .i_frag_idle  (i_frag_idle),
-      .o_rcv_valid  (o_rcv_valid),
-      .o_rcv_sta    (o_rcv_sta),
-      .o_rcv_tidx   (o_rcv_tidx),
-      .o_bar_ignored(o_bar_ignored),
-      .o_rec_invalid(o_rec_invalid)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_sweep_valid   (!init_done_r),
+      .i_sweep_sta     (sweep_sta_r),
+      .i_valid         (grant != '0),
+      .i_rec           (win_rec),
+      .i_may_reo       (win_may_reo),
+      .i_may_frag      (win_may_frag),
+      .o_reo_room      (reo_room),
+      .o_frag_room     (frag_room),
+      .o_frag_empty    (frag_drained),
+      .o_reo_valid     (o_reo_valid),
+      .i_reo_ready     (i_reo_ready),
+      .o_reo_rec       (o_reo_rec),
+      .o_frag_valid    (o_frag_valid),
+      .i_frag_ready    (i_frag_ready),
+      .o_frag_rec      (o_frag_rec),
+      .i_frag_last_done(i_frag_last_done),
+      .o_rcv_valid     (o_rcv_valid),
+      .o_rcv_sta       (o_rcv_sta),
+      .o_rcv_tidx      (o_rcv_tidx),
+      .o_bar_ignored   (o_bar_ignored),
+      .o_rec_invalid   (o_rec_invalid)
   );
 
   // ==========================================================================

@@ -22,12 +22,12 @@ module aud_rx_in_post
 
     // Session pipeline and fragment unit
     output logic o_reo_valid,
-    input  logic i_reo_ready,
+    input logic i_reo_ready,
     output rec_t o_reo_rec,
     output logic o_frag_valid,
-    input  logic i_frag_ready,
+    input logic i_frag_ready,
     output rec_t o_frag_rec,
-    input  logic i_frag_idle,
+    input logic [1:0] i_frag_last_done,
 
     // Events
     output logic              o_rcv_valid,
@@ -39,6 +39,7 @@ module aud_rx_in_post
 
   localparam int OUT_DEPTH = 4;
   localparam int OUT_CW = $clog2(OUT_DEPTH + 1);
+  localparam int LAST_W = 6;
   localparam logic [TIDX_W-1:0] TIDX_NON_QOS = TIDX_W'(N_TID);
 
   typedef struct packed {
@@ -261,8 +262,6 @@ module aud_rx_in_post
   // Output queues
   // ==========================================================================
 
-  logic              frag_wait_r;
-  logic [OUT_CW-1:0] older_r;
   logic              reo_push;
   logic              reo_full_unused;
   logic              reo_empty;
@@ -305,41 +304,54 @@ module aud_rx_in_post
       .o_count(frag_count)
   );
 
-  assign o_reo_valid  = !reo_empty && (!frag_wait_r || older_r != '0);
   assign o_frag_valid = !frag_empty;
 
-  // Hold after a last fragment
+  // Order behind last fragments
   // The MSDU that a last fragment may complete reaches the session pipeline
-  // through the fragment unit, which takes longer than the direct path, so
-  // records for the session pipeline wait until the fragment unit is empty
-  // to keep the MSDU ahead of later records of its session. Records queued
-  // before the fragment still leave.
-  logic last_frag_push;
-  logic reo_pop;
-
-  assign last_frag_push = frag_push && !out.is_cmd && !out.desc.more;
-  assign reo_pop        = o_reo_valid && i_reo_ready;
+  // through the fragment unit, which takes longer than the direct path. Each
+  // record for the session pipeline is stamped with the count of last
+  // fragments sent before it, and leaves only once the fragment unit has
+  // settled that many, by a handover of the MSDU or by a discard.
+  logic [LAST_W-1:0] lasts_sent_r;
+  logic [LAST_W-1:0] lasts_done_r;
+  logic [LAST_W-1:0] stamp_head;
+  logic [LAST_W-1:0] lasts_due;
+  logic              stamp_full_unused;
+  logic              stamp_empty_unused;
+  logic [OUT_CW-1:0] stamp_count_unused;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      frag_wait_r <= 1'b0;
-      older_r     <= '0;
-    end else if (last_frag_push) begin
-      frag_wait_r <= 1'b1;
-      if (!frag_wait_r) begin
-        older_r <= reo_count - OUT_CW'(reo_pop);
-      end else if (reo_pop && older_r != '0) begin
-        older_r <= older_r - 1'b1;
-      end
+      lasts_sent_r <= '0;
+      lasts_done_r <= '0;
     end else begin
-      if (frag_empty && i_frag_idle) begin
-        frag_wait_r <= 1'b0;
-      end
-      if (reo_pop && older_r != '0) begin
-        older_r <= older_r - 1'b1;
-      end
+      lasts_sent_r <= lasts_sent_r + LAST_W'(frag_push && !out.is_cmd && !out.desc.more);
+      lasts_done_r <= lasts_done_r + LAST_W'(i_frag_last_done);
     end
   end
+
+  aud_fifo #(
+      .DEPTH(OUT_DEPTH),
+      .WIDTH(LAST_W)
+  ) u_stamp_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (reo_push),
+      .i_data (lasts_sent_r),
+      .o_full (stamp_full_unused),
+      .i_pop  (o_reo_valid && i_reo_ready),
+      .o_data (stamp_head),
+      .o_empty(stamp_empty_unused),
+      .o_count(stamp_count_unused)
+  );
+
+  // Last fragments still owed ahead of the head record, zero once the count
+  // settled has reached its stamp; the counts never drift apart by half
+  // their range.
+  assign lasts_due = ((stamp_head - lasts_done_r) & (LAST_W'(1) << (LAST_W - 1))) != '0 ?
+      '0 : stamp_head - lasts_done_r;
+
+  assign o_reo_valid = !reo_empty && lasts_due == '0;
 
   // Room for one more record on top of the queue and the records in flight
   // that may go there

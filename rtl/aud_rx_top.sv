@@ -102,6 +102,7 @@ module aud_rx_top
   logic                             grp_ready;
   grp_t                             grp;
   logic                             frag_idle;
+  logic [1:0]                       frag_last_done;
   logic                             disc_valid;
   logic                             disc_ready;
   disc_t                            disc;
@@ -202,6 +203,7 @@ module aud_rx_top
       .i_frag_ready         (frag_rec_ready),
       .o_frag_rec           (frag_rec),
       .i_frag_idle          (frag_idle),
+      .i_frag_last_done     (frag_last_done),
       .o_rcv_valid          (rcv_valid),
       .o_rcv_sta            (rcv_sta),
       .o_rcv_tidx           (rcv_tidx),
@@ -263,7 +265,8 @@ module aud_rx_top
       .o_disc_valid     (disc_valid),
       .i_disc_ready     (disc_ready),
       .o_disc           (disc),
-      .o_idle           (frag_idle)
+      .o_idle           (frag_idle),
+      .o_last_done      (frag_last_done)
   );
 
   // ==========================================================================
