@@ -85,10 +85,17 @@ coverage:
 elab:
 	$(ELAB_CMD)
 
+# With no top given, both blocks are synthesized at full size, Aoudad-RX
+# into its own folder
 synth:
+ifeq ($(origin SYNTH_TOP),command line)
 	$(SYNTH_CMD)
 	@$(SYNTH_SUMMARY)
 	@cat $(SYNTH_DIR)/units.rpt
+else
+	$(MAKE) --no-print-directory synth SYNTH_TOP=aud_top
+	$(MAKE) --no-print-directory synth SYNTH_TOP=aud_rx_top SYNTH_DIR=$(BUILD)/synth-rx
+endif
 
 # ============================================================================
 # Layout

@@ -22,14 +22,24 @@ RX_REVIEWS = (
     ("rx08", 600),
 )
 
+# Tests that fail and are listed in the README's known issues
+KNOWN_ISSUES = {
+    "rx_target_latency": "in-order MPDUs up to 74 cycles after their handshake while other "
+                         "sessions move windows of 1,024",
+    "rx_review_rx03": "in-order MPDUs up to 63 cycles after their handshake behind two window "
+                      "moves at 1,024",
+}
+
 RX_TARGET_TESTS = [
     rx_top_test(f"rx_target_{name}", "test_rx_targets", seed=301 + index, timeout=timeout,
-                plusargs=(f"+target={name}",))
+                plusargs=(f"+target={name}",),
+                known_issue=KNOWN_ISSUES.get(f"rx_target_{name}", ""))
     for index, (name, timeout) in enumerate(RX_TARGETS)
 ]
 
 RX_TARGET_TESTS += [
     rx_top_test(f"rx_review_{name}", "test_rx_review", seed=311 + index, timeout=timeout,
-                plusargs=(f"+review={name}",))
+                plusargs=(f"+review={name}",),
+                known_issue=KNOWN_ISSUES.get(f"rx_review_{name}", ""))
     for index, (name, timeout) in enumerate(RX_REVIEWS)
 ]
