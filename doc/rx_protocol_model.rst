@@ -439,70 +439,70 @@ the variant of 1.5 that produces it.
        (counterexample, ``RELEASE_BEFORE_HOLD``).
      - The release steps of a move complete before the frame is decided, and
        it is decided against the new window.
-     - rx_top_model_move_same_position
+     - ``rx_top_model`` (``move_same_position``)
    * - The run of a move can reach the frame that moved the window.
      - The frame is then at the start and is delivered through the direct
        FIFO, behind the release entries of the move. It takes no slot.
-     - rx_top_model_move_joins_run
+     - ``rx_top_model`` (``move_joins_run``)
    * - A frame at the start pushes a direct entry and then a release entry for
        the run. The release entry can leave first (counterexample,
        ``ORDER_BOTH_QUEUES``).
      - An entry of either queue waits for every entry of its session pushed
        before it into the other queue.
-     - rx_top_model_direct_then_run
+     - ``rx_top_model`` (``direct_then_run``)
    * - After a run stops at a gap, the next held frame can be in a later page
        (counterexample, ``FIND_ACROSS_PAGES``).
      - Because a mapped page is never empty, the next mapped entry of the page
        map after the gap, in window order, names the page of the next held
        frame. One find-first-set on the map and one mask read find it, and its
        arrival time is read from its slot.
-     - rx_top_model_first_next_page
+     - ``rx_top_model`` (``first_next_page``)
    * - A frame held by a move is compared with the first held frame before
        the move. That frame may have been released, and the new frame then
        replaces the true first. Found by an earlier version of the model.
      - The move finds the next held frame before the moving frame is held, and
        the hold compares against it.
-     - rx_top_model_move_first_stale
+     - ``rx_top_model`` (``move_first_stale``)
    * - A release entry that names page positions reads the slot of a frame
        held later at the same position (counterexample, ``ENTRY_SLOTS``).
      - Release entries carry slot numbers, read in the release step.
-     - rx_top_model_release_slot_reuse
+     - ``rx_top_model`` (``release_slot_reuse``)
    * - An add that clears the page map of a session with an agreement loses its
        held slots and pages (counterexample, ``ADD_NEEDS_DELETE``).
      - An add to a session that has an agreement is refused. An add while a
        delete is in progress is refused as well.
-     - rx_top_model_add_over_agreement
+     - ``rx_top_model`` (``add_over_agreement``)
    * - A frame held at the top of the new window can lie in the page of the
        new start, below the start's position.
      - Every release step selects positions by the sequence number recovered
        from the window start, never by position.
-     - rx_top_model_move_keep_top
+     - ``rx_top_model`` (``move_keep_top``)
    * - A move can cross several pages, and one page can be visited by a step
        of each kind.
      - One step per page and kind. A step that selects nothing pushes no
        entry. The step that empties a mask unmaps and frees the page, so a
        page visited twice is freed once, by the second step.
-     - rx_top_model_move_pages
+     - ``rx_top_model`` (``move_pages``)
    * - The frame that moved the window can find no free slot, while the
        frames its move released still wait in the release queue.
      - The window moves and the frame leaves with status no space.
-     - rx_top_model_move_no_space
+     - ``rx_top_model`` (``move_no_space``)
    * - An add can follow a delete whose release entries are still queued.
      - The add does not touch the queues. The entries of the old agreement
        leave first with their slots, and the sequence number that the skip
        count of the first new delivery starts from is the start of the add.
-     - rx_top_model_add_after_delete_queued
+     - ``rx_top_model`` (``add_after_delete_queued``)
    * - Two deliveries that follow each other can lie more than half the
        sequence space apart, when BlockAckReqs move the start with nothing
        delivered between. Found by the first order check of the model.
      - The session keeps the sequence number after its last delivered or
        released frame, which the release entry carries. The skip count is
        the distance from it modulo 4,096.
-     - rx_top_model_skip_wrap
+     - ``rx_top_model`` (``skip_wrap``)
    * - A sequence number exactly half the space after the start.
      - It is before the start, so the frame is old and a BlockAckReq with it
        changes nothing.
-     - rx_top_model_half_space_edge
+     - ``rx_top_model`` (``half_space_edge``)
 
 3.2 Directed tests
 ------------------
@@ -519,57 +519,57 @@ expected deliveries are still held.
    * - Test
      - Stimulus
      - Expected deliveries
-   * - rx_top_model_move_same_position
+   * - ``rx_top_model`` (``move_same_position``)
      - Window 1,024, SSN 1. MPDU 2, MPDU 1026, BlockAckReq 1026.
      - 2 (1) at MPDU 1026, then 1026 (1023). No duplicate.
-   * - rx_top_model_move_joins_run
+   * - ``rx_top_model`` (``move_joins_run``)
      - Window 64, SSN 0. MPDUs 1 to 63, then MPDU 64.
      - 1 (1), 2 to 63, then 64 from the direct FIFO. Nothing held and no page
        in use.
-   * - rx_top_model_direct_then_run
+   * - ``rx_top_model`` (``direct_then_run``)
      - Window 64, SSN 1, host port stalled. MPDU 2, MPDU 1, then the host
        resumes. Repeat with release entries of another session queued ahead.
      - 1, 2.
-   * - rx_top_model_first_next_page
+   * - ``rx_top_model`` (``first_next_page``)
      - Window 1,024, SSN 61. MPDU 62, MPDU 200, MPDU 61.
      - 61, 62 at once. 200 (137) within one sweep pass after 200 has waited
        its timeout.
-   * - rx_top_model_move_first_stale
+   * - ``rx_top_model`` (``move_first_stale``)
      - Window 64, SSN 7. MPDU 8, MPDU 10, then MPDU 71 some time later.
      - 8 (1) at MPDU 71. 10 (1) at the timeout of 10, then 71 (60) at the
        timeout of 71.
-   * - rx_top_model_release_slot_reuse
+   * - ``rx_top_model`` (``release_slot_reuse``)
      - Window 1,024, SSN 3, host port stalled. MPDU 4, MPDU 1028,
        BlockAckReq 1028, then the host resumes.
      - 4 (1), 1028 (1023), each once. Free slot and page counts back at their
        reset values.
-   * - rx_top_model_add_over_agreement
+   * - ``rx_top_model`` (``add_over_agreement``)
      - Window 64, add with SSN 1. MPDU 2, a second add with SSN 0 and no
        delete, BlockAckReq 3, delete.
      - The second add is refused. 2 (1). Free slot and page counts back at
        their reset values.
-   * - rx_top_model_move_keep_top
+   * - ``rx_top_model`` (``move_keep_top``)
      - Window 1,024, SSN 10. MPDU 20, MPDU 1030, MPDU 1050, BlockAckReq 1030,
        BlockAckReq 1050.
      - 20 (10) at MPDU 1050, 1030 (1009), 1050 (19).
-   * - rx_top_model_move_pages
+   * - ``rx_top_model`` (``move_pages``)
      - Window 1,024, SSN 0. MPDUs 100, 101, 300, 700, MPDU 1124, then
        BlockAckReq 2000.
      - 100 (100), 101 at MPDU 1124, then 300 (198), 700 (399), 1124 (423).
        No page in use at the end, and each page freed once.
-   * - rx_top_model_move_no_space
+   * - ``rx_top_model`` (``move_no_space``)
      - Build with 4 slots, window 64, SSN 0, host port stalled. MPDUs 1, 2, 3,
        5, then MPDU 70. The host resumes, then MPDU 7.
      - 1 (1), 2, 3, 5 (1), 70 with status no space, 7 (1).
-   * - rx_top_model_add_after_delete_queued
+   * - ``rx_top_model`` (``add_after_delete_queued``)
      - Window 64, SSN 0, host port stalled. MPDU 2, MPDU 3, delete, add with
        SSN 100, MPDU 100, then the host resumes.
      - 2 (2), 3, then 100. Free slot and page counts back at their reset
        values.
-   * - rx_top_model_skip_wrap
+   * - ``rx_top_model`` (``skip_wrap``)
      - Window 64, SSN 0. MPDU 0, BlockAckReqs 2000, 4000 and 1904, then
        MPDU 1904.
      - 0, then 1904 (1903), which is 5,999 modulo 4,096.
-   * - rx_top_model_half_space_edge
+   * - ``rx_top_model`` (``half_space_edge``)
      - Window 64, SSN 0. MPDU 2048, MPDU 2047, BlockAckReq 2047.
      - 2048 with status old, then 2047 (2047).

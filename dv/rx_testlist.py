@@ -73,3 +73,11 @@ RX_TESTS += [
 from rx_testlist_targets import RX_TARGET_TESTS  # noqa: E402
 
 RX_TESTS += RX_TARGET_TESTS
+
+# ============================================================================
+# Findings of the protocol models
+# ============================================================================
+
+from rx_testlist_model import RX_MODEL_TESTS  # noqa: E402
+
+RX_TESTS += RX_MODEL_TESTS

@@ -1,4 +1,12 @@
-# Aoudad-TM
+# Aoudad
+
+This repository holds two blocks of a three-radio Wi-Fi 7 access point, each
+with its own top level, package, register map, specification and tests:
+Aoudad-TM, the transmit traffic manager (version 1.0), and Aoudad-RX, the
+receive reorder engine, which is still in development and is described in its
+own section below. The two share only the FIFO and RAM wrappers
+(`aud_fifo`, `aud_ram_sp`, `aud_ram_1r1w`), and each builds and tests without
+the other.
 
 Aoudad-TM is a transmit traffic manager for a three-radio Wi-Fi 7 access point,
 written in SystemVerilog. It holds 65,536 host descriptors in 8,192 station-TID
@@ -24,7 +32,7 @@ BlockAck completions. Frame bytes stay in host memory.
               radio 0..2 ---- batch request     v
 ```
 
-## Features
+## Aoudad-TM features
 
 - 1 to 1,024 stations, 8 TIDs each, 65,536 descriptors in 16,384 blocks of
   four slots, all sizes set at run time through the register port.
@@ -77,7 +85,7 @@ by the times of the last run in the build folder or else by
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on every file list, as simulated and with RAM macros |
 | `make test` | Unit and top-level tests on the simulator, including the target measurements |
-| `make elab` | Structural check of the whole design by the synthesis tool (no latch, loop, undriven or multiply driven net) |
+| `make elab` | Structural check of each block's top level by the synthesis tool (no latch, loop, undriven or multiply driven net) |
 | `make mutants` | The mutant table, each row against its test |
 | `make coverage` | All tests on Verilator, failing below 90% of lines or branches or on any cover point of the test plan not hit |
 | `make formal` | SymbiYosys proofs at 4 stations and 16 blocks |
@@ -88,11 +96,11 @@ this release and what was not.
 
 | Target | Check | Time on the shared 8-core machine |
 | --- | --- | --- |
-| `make synth` | Full-size synthesis at the slow corner with a layout estimate | about 17 minutes |
+| `make synth` | Full-size synthesis of both tops at the slow corner with a layout estimate | about 17 minutes for Aoudad-TM, 8 for Aoudad-RX |
 | `make pnr` | Synthesis, layout and equivalence of each unit at 64 stations and 1,024 blocks | about 65 minutes |
 | `make gate` | Netlist from unknown values at the layout size, and `top_smoke` on the full-size netlist | 50 to 75 minutes, plus synthesis |
 | `make soak` | Four long stress seeds, about 150,000 descriptors each | about 25 minutes per seed |
-| `make model` | The three protocol models | about 3 minutes |
+| `make model` | The five protocol models, three of Aoudad-TM and two of Aoudad-RX | about 7 minutes |
 
 ## Release
 
@@ -267,3 +275,78 @@ Each line gives the issue and its reason. Tests marked as known issues in
   only, which meets the clock by 2 ps.
 - One mutant is waived on an argument and two are proved equivalent
   (`doc/mutants.rst`).
+
+## Aoudad-RX
+
+Aoudad-RX is the receive reorder engine of the same access point, a separate
+block with its own top level (`aud_rx_top`), package (`aud_rx_pkg`) and
+register map. Each radio MAC hands over one 128-bit record per received MPDU
+and per BlockAckReq. The engine keeps each radio's BlockAck scoreboard and
+answers the MAC's query at the end of a PPDU, reorders the MPDUs of every
+station-TID with an agreement, reassembles fragmented MSDUs, drops duplicates,
+and hands every descriptor to the host exactly once with a status. Frame bytes
+stay in host memory. The block is in development: the targets and checks it
+does not yet meet are listed below.
+
+```
+   radio 0..2 records (AXI4-S 128)          radio 0..2 query / answer
+        |                                         |   ^
+        v                                         v   | (64-bit beats)
+   +-----------+   scoreboard updates       +--------------+
+   | aud_rx_in |--------------------------->| aud_rx_score |
+   +-----------+   at each handshake        +--------------+
+     |      | fragments
+     |      v
+     |   +-------------+  complete MSDUs
+     |   | aud_rx_frag |-----------+
+     |   +-------------+           |
+     v          | discards         v
+   +------------+   slots, pages, masks   +--------------+
+   | aud_rx_reo |<----------------------->| aud_rx_store |
+   +------------+                         +--------------+
+     | direct and release entries           ^ reads, frees
+     v                                      |
+   +------------+---------------------------+
+   | aud_rx_out |---> host delivery (AXI4-S 128)
+   +------------+
+   APB4 ---> aud_rx_csr: agreements, stations, timeouts, counters, interrupts
+```
+
+### Aoudad-RX features
+
+- 1,024 stations with 8 TIDs each, BlockAck agreements with windows of 64,
+  256, 512 or 1,024 added and deleted at run time, and every size a package
+  parameter for reduced builds.
+- 32,768 descriptor slots and 4,096 reorder pages of 64 sequence numbers
+  shared by all sessions, with slot and page reservations at the input so
+  that a frame dropped for lack of space is reported missing to its sender.
+- Per-radio scoreboards of 64 contexts with exact least-recently-used
+  replacement, updated at the input handshake and answered on their own
+  ports, so BlockAck answers never wait for the host.
+- Window moves, BlockAckReq and a per-TID reorder timeout that follows the
+  first frame held behind the gap, with each held frame's own arrival time,
+  and the count of sequence numbers skipped ahead of each delivered MSDU.
+- 64 defragmentation contexts with order, retry and timeout checks, and a
+  duplicate cache for traffic without an agreement.
+- Counters per station and TID, interrupts, and the register header
+  `sw/aud_rx_regs.h`.
+
+The ports and registers are specified in `doc/rx_interface.rst` and the
+microarchitecture in `doc/rx_design.rst`. `doc/rx_protocol_model.rst`
+describes the two protocol models, `doc/rx_testplan.rst` the tests and cover
+points, and section 5 of `doc/design_review.rst` the review of the plan.
+
+### Aoudad-RX measured results
+
+The simulated figures come from `make test` (entry of `dv/rx_testlist.py` or
+`dv/rx_testlist_targets.py` in parentheses), at the cycle level, and are
+converted to rates at the 480 MHz target clock. The settings of each target
+test and their reasons are in `doc/rx_testplan.rst`, section 3.
+
+| Quantity | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| MPDUs in and out, 1,024 sessions, 64 receiving on each radio in turn, 10% loss | 120 M/s each, no drop for lack of space | 120.0 M/s in, 120.2 M/s out, no drop, at most 9,374 frames held on 346 pages | `make test` (`rx_target_throughput`) |
+| BlockAck answer, three radios at full rate, delivery port stalled for 10,000 cycles | header within 64 cycles, one beat per cycle | header within 32 cycles (29 while stalled), one beat per cycle in every answer | `make test` (`rx_target_answer`) |
+| In-order MPDU while other sessions release and move windows of 1,024 | 32 cycles | up to 74 cycles (known issue) | `make test` (`rx_target_latency`) |
+| Gap skipped after its reorder timeout, up to 175 sessions holding frames | within one tick plus one sweep pass | 12 to 674 cycles after the timeout, at most 88% of the bound | `make test` (`rx_target_timeout`) |
+| Protocol models | no error | session model 293,724 states, pipeline model 1,524,956 states, no error | `make model` |
