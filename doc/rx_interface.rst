@@ -357,7 +357,10 @@ being processed, cover it. Records being processed never hold more than 48
 reservations, so a reservation is refused only when fewer than 48 slots or 48
 pages are free. Slots are in use while they hold a frame that is held, a
 fragment that is collected, or a descriptor that is queued for the delivery
-port. Pages are in use while they hold a held frame.
+port. Pages are in use while they hold a held frame. A page holds the held
+frames of one session whose sequence numbers share bits 9 to 6, so the two
+ends of a window of 1,024 that does not start on a multiple of 64 share one
+page.
 
 A record without its reservation is handled as follows:
 
