@@ -38,8 +38,15 @@ STATUS_RAN = {"pass", "fail", "sim_error"}
 
 def unit_of(path):
     name = Path(path).name
-    name = re.sub(r"^aud_", "", name)
-    return re.split(r"[_.]", name)[0]
+    block = "rx_" if name.startswith("aud_rx_") else ""
+    name = re.sub(r"^aud_(rx_)?", "", name)
+    return block + re.split(r"[_.]", name)[0]
+
+
+# Each block is gated on its own totals. The shared wrappers count with
+# Aoudad-TM, whose tests exercise them fully.
+def block_of(unit):
+    return "rx" if unit.startswith("rx_") else "tm"
 
 
 # ============================================================================
@@ -233,30 +240,37 @@ def main():
         return 1
 
     totals, dropped = code_coverage(args.root, merged, lcov)
-    table = [f"{'Unit':<8} {'Lines':>7} {'Hit':>7} {'Cover':>7}   "
+
+    def row(name, counts):
+        lines, lines_hit, branch, branch_hit = counts
+        return (f"{name:<10} {lines:>7} {lines_hit:>7} {percent(lines_hit, lines):>6.1f}%   "
+                f"{branch:>7} {branch_hit:>7} {percent(branch_hit, branch):>6.1f}%")
+
+    table = [f"{'Unit':<10} {'Lines':>7} {'Hit':>7} {'Cover':>7}   "
              f"{'Branch':>7} {'Hit':>7} {'Cover':>7}"]
-    whole = [0, 0, 0, 0]
+    blocks = defaultdict(lambda: [0, 0, 0, 0])
     for unit in sorted(totals):
-        lines, lines_hit, branch, branch_hit = totals[unit]
-        whole = [a + b for a, b in zip(whole, totals[unit])]
-        table.append(f"{unit:<8} {lines:>7} {lines_hit:>7} {percent(lines_hit, lines):>6.1f}%   "
-                     f"{branch:>7} {branch_hit:>7} {percent(branch_hit, branch):>6.1f}%")
-    line_cover = percent(whole[1], whole[0])
-    branch_cover = percent(whole[3], whole[2])
-    table.append(f"{'all':<8} {whole[0]:>7} {whole[1]:>7} {line_cover:>6.1f}%   "
-                 f"{whole[2]:>7} {whole[3]:>7} {branch_cover:>6.1f}%")
+        blocks[block_of(unit)] = [a + b for a, b in zip(blocks[block_of(unit)], totals[unit])]
+        table.append(row(unit, totals[unit]))
+    for block in ("tm", "rx"):
+        table.append(row(f"all {block}", blocks[block]))
     table.append(f"excluded: {dropped[0]} lines, {dropped[1]} branches")
     text = "\n".join(table)
     print(text)
     if args.units:
         args.units.write_text(text + "\n")
 
-    if not whole[0] or not whole[2]:
-        errors.append("no RTL line or branch in the merged coverage")
-    if line_cover < LINE_GOAL:
-        errors.append(f"line coverage {line_cover:.1f}% below {LINE_GOAL:.0f}%")
-    if branch_cover < BRANCH_GOAL:
-        errors.append(f"branch coverage {branch_cover:.1f}% below {BRANCH_GOAL:.0f}%")
+    for block in ("tm", "rx"):
+        lines, lines_hit, branch, branch_hit = blocks[block]
+        if not lines or not branch:
+            errors.append(f"no RTL line or branch of block {block} in the merged coverage")
+            continue
+        if percent(lines_hit, lines) < LINE_GOAL:
+            errors.append(f"{block} line coverage {percent(lines_hit, lines):.1f}% below "
+                          f"{LINE_GOAL:.0f}%")
+        if percent(branch_hit, branch) < BRANCH_GOAL:
+            errors.append(f"{block} branch coverage {percent(branch_hit, branch):.1f}% below "
+                          f"{BRANCH_GOAL:.0f}%")
 
     points = cover_points(args.root, merged)
     if not points:
