@@ -3,7 +3,7 @@
 .. ============================================================================
 
 =====================================
-Aoudad-TM Code Coverage
+Aoudad Code Coverage
 =====================================
 
 1. Measurement
@@ -38,7 +38,9 @@ The counting rules are listed below.
   it, and is covered when any of them reached it.
 * Only files under ``rtl/`` are counted. The unit is the word after ``aud_``
   in the file name, so ``aud_ram_sp.sv`` and ``aud_ram_1r1w.sv`` form
-  ``ram``.
+  ``ram``, and for Aoudad-RX the word after ``aud_rx_`` with ``rx_`` before
+  it (``rx_reo``). The units of Aoudad-RX form block ``rx``, and every other
+  unit, the shared wrappers included, block ``tm``.
 * A cover point is hit when its count, summed over every instance and test,
   is not zero.
 
@@ -57,8 +59,8 @@ output of the check.
 * A test of ``dv/testlist.py`` did not build or run, timed out, or left no
   coverage file, or more than one.
 * A coverage file cannot be parsed.
-* Line coverage of the whole design is below 90%.
-* Branch coverage of the whole design is below 90%.
+* Line coverage of either block is below 90%.
+* Branch coverage of either block is below 90%.
 * A cover point of ``dv/cover`` is not hit, or is missing from the data.
 
 The list of tests is read from ``dv/testlist.py`` and the list of cover
@@ -90,9 +92,9 @@ Every RTL file                 From ```ifndef SYNTHESIS`` to  Assertions, and th
 4. Results
 ==========
 
-The coverage of each unit after the exclusions is given below, from the
-``make coverage`` run of the continuous integration script on this release's
-RTL. Every cover point of ``doc/testplan.rst`` was hit in that run.
+The coverage of each Aoudad-TM unit after the exclusions is given below, from
+the ``make coverage`` run of the continuous integration script on the RTL of
+release 1.0. Every cover point of ``doc/testplan.rst`` was hit in that run.
 
 ==========  =========  =========  ========  ==========  ==========  ========
 Unit        Lines      Covered    Lines %   Branches    Covered     Branch %
@@ -107,6 +109,26 @@ ing         151        151        100.0     46          46          100.0
 ram         30         30         100.0     16          16          100.0
 rcp         201        201        100.0     32          32          100.0
 all         3578       3562       99.6      1182        1172        99.2
+==========  =========  =========  ========  ==========  ==========  ========
+
+The coverage of each Aoudad-RX unit is given below, from a run of the
+Aoudad-RX tests alone on Verilator with the checks of ``make coverage`` on
+their merged data, before this landing. Every cover point of section 5 of
+``doc/rx_testplan.rst`` was hit. Four of the tests failed in that run, all on
+the in-order latency bound (README, known issues), and their coverage up to
+the failure counts.
+
+==========  =========  =========  ========  ==========  ==========  ========
+Unit        Lines      Covered    Lines %   Branches    Covered     Branch %
+==========  =========  =========  ========  ==========  ==========  ========
+rx_csr      329        329        100.0     96          96          100.0
+rx_frag     181        180        99.4      76          74          97.4
+rx_in       229        225        98.3      52          51          98.1
+rx_out      249        249        100.0     94          94          100.0
+rx_reo      611        607        99.3      216         215         99.5
+rx_score    244        243        99.6      86          85          98.8
+rx_store    50         50         100.0     32          32          100.0
+all rx      1893       1883       99.5      652         647         99.2
 ==========  =========  =========  ========  ==========  ==========  ========
 
 5. Simulator settings
