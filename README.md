@@ -350,3 +350,42 @@ test and their reasons are in `doc/rx_testplan.rst`, section 3.
 | In-order MPDU while other sessions release and move windows of 1,024 | 32 cycles | up to 74 cycles (known issue) | `make test` (`rx_target_latency`) |
 | Gap skipped after its reorder timeout, up to 175 sessions holding frames | within one tick plus one sweep pass | 12 to 674 cycles after the timeout, at most 88% of the bound | `make test` (`rx_target_timeout`) |
 | Protocol models | no error | session model 293,724 states, pipeline model 1,524,956 states, no error | `make model` |
+| Line and branch coverage of the receive RTL, its tests on Verilator | 90% each, every cover point hit | 99.5% of lines, 99.2% of branches, all 34 cover points hit | `make coverage` |
+| Clock at the slow corner, full size, synthesis with a layout estimate | 480 MHz | met, +0 ps at 2,083 ps | `make synth` |
+| Cells, registers, area, full size | | 362,028 cells, 83,886 registers, 1,198,561 um^2 | `make synth` |
+| RAM macros, full size | | 4,136 register files (128 x 64), 2 (64 x 64), 16 SRAM (256 x 32) | `make synth` |
+
+### Aoudad-RX known issues
+
+Each line gives the issue and its reason. Tests marked as known issues in
+`dv/rx_testlist.py` and `dv/rx_testlist_targets.py` run in `make test` and
+are reported, but do not fail it.
+
+- The in-order latency target is missed: an in-order MPDU leaves up to 74
+  cycles after its handshake in `rx_target_latency` and 63 in
+  `rx_review_rx03`, against 32, and `rx_top_random` (55 cycles) and
+  `rx_top_random_seed2` (57 cycles) fail the same bound with the frames
+  ahead of them allowed for. The session pipeline runs an operation that
+  crosses several page blocks (a window move, a BlockAckReq, a timeout skip
+  or a delete) in place, and the operations of other sessions wait behind
+  it, up to 41 cycles in the unit for a move at 1,024. The delivery unit's
+  release queue was deepened to 36 entries, which brought the worst case
+  from 1,687 cycles to 74.
+- The delivery unit reads a fragment chain one descriptor every 3 cycles,
+  because each link must return from the store before the next read.
+- While sessions hold frames with a reorder timeout set, the timeout sweep
+  takes one pipeline slot in four, so the record rate is then below one per
+  cycle. A frame past the window that moves it by one position costs about 9
+  cycles of the session pipeline.
+- `SKIP` and `CNT_SKIPPED` count modulo 4,096, so skips that add up to 4,096
+  or more between two deliveries of a session are undercounted.
+- The banked page slots take 2,048 of the 4,136 register-file macros (64
+  banks of 4,096 x 15 bits, tiled from 128 x 64 register files), and the
+  delivery unit's release queue holds about 38,000 register bits. Area is
+  not a target, but a wider RAM for the page slots would cut it.
+- The free-slot and free-page lists repeat the structure of the Aoudad-TM
+  free-block list, because the two blocks share only the FIFO and RAM
+  wrappers.
+- No mutants of the receive engine are drawn yet: they join `make mutants`
+  in the landing where all its own tests pass.
+- Layout, netlist checks and a release of this block have not been run.
