@@ -235,3 +235,36 @@ The following are not proved:
   which lie outside the unit;
 - full sizes. The proofs run at 4 stations and 16 blocks, and the RAMs are the
   flop models of ``aud_ram_1r1w``.
+
+6. Aoudad-RX Proofs
+===================
+
+The receive engine's proof jobs follow the same pattern, with the defines
+``FORMAL`` and the reduced sizes of each job, and their check modules in
+``formal/rx_*_check.sv``. The job that has landed is listed below.
+
+===============  ================================  ====================  =====  ===========
+Job              Unit                              Engine                Depth  Proof
+===============  ================================  ====================  =====  ===========
+rx_store_free    ``aud_rx_store`` (free lists)     smtbmc with bitwuzla  3      k-induction
+===============  ================================  ====================  =====  ===========
+
+``rx_store_free`` runs the store at 16 slots and 8 pages. The check module
+keeps a bit per slot and per page that is set by a take and cleared by a free,
+and assumes that the session pipeline and the fragment unit take only what is
+offered and free only what they hold. It proves that no slot or page is
+offered while it is out, that the two slot offers never carry the same slot,
+that the free counts equal the slots and pages not out, that the cache and the
+recycled FIFO hold no entry twice, and that a port is never left without an
+offer for three cycles while free entries remain. The same properties are
+concurrent assertions of the check module, run in the simulator under random
+takes and frees by ``rx_formal_store_free``. That test fails on the refill
+assertion of the free list (a port without an offer for three cycles), which
+the proof shows cannot occur under its assumptions. The disagreement is not
+resolved and is listed in the README's known issues.
+
+The proof jobs that the issue of the receive engine names beyond this one
+(each slot and page in exactly one place across the session pipeline,
+deliveries of a session in sequence order and never repeated, and a held
+frame released within its bound) have not landed. A job for the
+defragmentation unit is being written and is not part of ``make formal`` yet.

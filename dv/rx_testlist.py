@@ -39,6 +39,18 @@ RX_TESTS += [
 ]
 
 # ============================================================================
+# Proof checks in the simulator
+# ============================================================================
+
+# The concurrent form of each proof's properties, under random legal traffic
+RX_TESTS += [
+    Test("rx_formal_store_free", "rx_store_free_check", ("dv/rx_formal/rx_store_free_check.f",),
+         ("rx_formal.test_rx_store_free",),
+         defines=("AUD_RX_N_STA=1", "AUD_RX_N_SLOT=16", "AUD_RX_N_PAGE=8"),
+         known_issue="the free list's refill assertion fires, which the proof rules out"),
+]
+
+# ============================================================================
 # Top level
 # ============================================================================
 

@@ -1,0 +1,2 @@
+-f rtl/aud_rx_store.f
+formal/rx_store_free_check.sv
