@@ -87,8 +87,8 @@ by the times of the last run in the build folder or else by
 | `make test` | Unit and top-level tests on the simulator, including the target measurements |
 | `make elab` | Structural check of each block's top level by the synthesis tool (no latch, loop, undriven or multiply driven net) |
 | `make mutants` | The mutant table, each row against its test |
-| `make coverage` | All tests on Verilator, failing below 90% of lines or branches or on any cover point of the test plan not hit |
-| `make formal` | SymbiYosys proofs at 4 stations and 16 blocks |
+| `make coverage` | All tests on Verilator, failing below 90% of lines or branches of either block or on any cover point of the test plans not hit |
+| `make formal` | SymbiYosys proofs, Aoudad-TM at 4 stations and 16 blocks, Aoudad-RX's free lists at 16 slots and 8 pages |
 
 The release checks below run outside CI. The tools that run each step are
 listed in `tools/README.rst`, and `doc/release.rst` records what was run for
@@ -388,4 +388,11 @@ are reported, but do not fail it.
   wrappers.
 - No mutants of the receive engine are drawn yet: they join `make mutants`
   in the landing where all its own tests pass.
+- Of the proofs the receive engine needs, only the free lists of the store
+  are proved (`make formal`, `doc/formal.rst` section 6). Slot and page
+  ownership across the session pipeline, the order of a session's
+  deliveries and the bound on a held frame are not proved yet. The
+  simulation of the free-list proof's properties (`rx_formal_store_free`)
+  fails on the list's refill assertion, which the proof rules out under its
+  assumptions, and the disagreement is not yet explained.
 - Layout, netlist checks and a release of this block have not been run.
