@@ -256,12 +256,16 @@ offered and free only what they hold. It proves that no slot or page is
 offered while it is out, that the two slot offers never carry the same slot,
 that the free counts equal the slots and pages not out, that the cache and the
 recycled FIFO hold no entry twice, and that a port is never left without an
-offer for three cycles while free entries remain. The same properties are
-concurrent assertions of the check module, run in the simulator under random
-takes and frees by ``rx_formal_store_free``. That test fails on the refill
-assertion of the free list (a port without an offer for three cycles), which
-the proof shows cannot occur under its assumptions. The disagreement is not
-resolved and is listed in the README's known issues.
+offer for three cycles while entries remain in the fresh range or the
+cache. The same properties are concurrent assertions of the check module,
+run in the simulator under random takes and frees by
+``rx_formal_store_free``. That test fails on the free list's own refill
+assertion, which counts the entries still in the recycled FIFO as well: a
+free that lands in the cycle of a refill goes to the FIFO instead of the
+cache, and a slot port then waits three or four cycles for it. The proof
+does not cover that case, because its bound counts only the fresh range and
+the cache. Either the assertion and the two-cycle figure of the design
+document must be limited to the cache, or such a free must reach the cache.
 
 The proof jobs that the issue of the receive engine names beyond this one
 (each slot and page in exactly one place across the session pipeline,

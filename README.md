@@ -393,6 +393,16 @@ are reported, but do not fail it.
   ownership across the session pipeline, the order of a session's
   deliveries and the bound on a held frame are not proved yet. The
   simulation of the free-list proof's properties (`rx_formal_store_free`)
-  fails on the list's refill assertion, which the proof rules out under its
-  assumptions, and the disagreement is not yet explained.
+  fails on the list's own refill assertion: a slot freed in the cycle of a
+  refill goes to the recycled FIFO instead of the cache, and a slot port then
+  waits three or four cycles for an offer, longer than the two cycles the
+  design document states. The proof does not cover this case, because its
+  bound counts only the fresh range and the cache.
+- A simulation of the session pipeline at one station, 16 slots and 4 pages
+  (random legal traffic, seed 2, run outside the regression) fired its
+  window assertion: a frame that waited in the decide stage for a slot or
+  page was decided again before its window of 1,024. Later in the same run a
+  session's timeout check was never granted while the operation buffer stayed
+  full, so an overdue held frame was not released. Seeds 1 and 3 passed. The
+  cause is not yet found, and the test is not yet in the regression.
 - Layout, netlist checks and a release of this block have not been run.
