@@ -315,7 +315,7 @@ module aud_rx_in_post
   logic [LAST_W-1:0] lasts_sent_r;
   logic [LAST_W-1:0] lasts_done_r;
   logic [LAST_W-1:0] stamp_head;
-  logic [LAST_W-1:0] lasts_due;
+  logic [LAST_W-1:0] lasts_ahead;
   logic              stamp_full_unused;
   logic              stamp_empty_unused;
   logic [OUT_CW-1:0] stamp_count_unused;
@@ -345,13 +345,12 @@ module aud_rx_in_post
       .o_count(stamp_count_unused)
   );
 
-  // Last fragments still owed ahead of the head record, zero once the count
-  // settled has reached its stamp; the counts never drift apart by half
-  // their range.
-  assign lasts_due = ((stamp_head - lasts_done_r) & (LAST_W'(1) << (LAST_W - 1))) != '0 ?
-      '0 : stamp_head - lasts_done_r;
+  // Last fragments still owed ahead of the head record. The count settled
+  // can pass the stamp, which makes the difference negative, and the counts
+  // never drift apart by half their range.
+  assign lasts_ahead = stamp_head - lasts_done_r;
 
-  assign o_reo_valid = !reo_empty && lasts_due == '0;
+  assign o_reo_valid = !reo_empty && (lasts_ahead == '0 || lasts_ahead[LAST_W-1]);
 
   // Room for one more record on top of the queue and the records in flight
   // that may go there
