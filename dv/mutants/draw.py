@@ -17,7 +17,11 @@ DV = Path(__file__).resolve().parents[1]
 ROOT = DV.parent
 TABLE = Path(__file__).resolve().parent / "table.csv"
 COLUMNS = ["id", "file", "line", "operator", "old", "new", "test", "waiver"]
-NOT_UNITS = {"aud_pkg.sv", "aud_top.sv", "aud_ram_sp.sv", "aud_ram_1r1w.sv", "aud_fifo.sv"}
+NOT_UNITS = {"aud_pkg.sv", "aud_top.sv", "aud_ram_sp.sv", "aud_ram_1r1w.sv", "aud_fifo.sv",
+             "aud_rx_pkg.sv", "aud_rx_top.sv", "aud_rx_reo_pkg.sv", "aud_rx_out_pkg.sv"}
+
+# Aoudad-RX units without a testbench of their own are run at the top level
+RX_TOP_TEST = "rx_top_traffic"
 SKIP_LINE = re.compile(r"^\s*(//|`|input\b|output\b|module\b|import\b|localparam\b|parameter\b|"
                        r"logic\b|typedef\b|function\b|endfunction|\)|\.\w+\s*\()")
 
@@ -108,10 +112,15 @@ DATA = {"swap_add_sub": swap_add_sub, "off_by_one": off_by_one}
 def unit_test(path):
     sys.path.insert(0, str(DV))
     from testlist import TESTS
-    unit = Path(path).stem.split("_")[1]
+    words = Path(path).stem.split("_")
+    unit = "_".join(words[1:3]) if words[1] == "rx" else words[1]
     for test in TESTS:
         if f"rtl/aud_{unit}.f" in test.filelists or test.top == f"aud_{unit}":
             return test.name
+    if unit.startswith("rx_"):
+        return next((test.name for test in TESTS
+                     if any(f"/unit/{unit}/" in filelist for filelist in test.filelists)),
+                    RX_TOP_TEST)
     return ""
 
 
