@@ -60,10 +60,14 @@ soak:
 	AUD_SOAK=1 $(PYTHON) dv/run_tests.py -j $(SOAK_JOBS) --out $(BUILD)/soak -k '^top_soak_'
 
 # Line and branch coverage of the same tests on Verilator, and the cover points.
+# The long tests of COVERAGE_SKIP in dv/testlist.py are left out unless
+# COVERAGE_ALL is set. Verilator runs some testbenches slower than the event
+# simulator, so their time-outs are tripled.
 # A failing test does not stop the merge, because its coverage up to the
 # failure still counts, and make test judges it. Old coverage files are
 # removed first so that a test that no longer writes one is caught.
 COV_DIR  := $(BUILD)/coverage
+COV_ALL  := $(if $(COVERAGE_ALL),--all)
 COV_RUNS := $(BUILD)/sim-verilator
 
 coverage:
@@ -71,12 +75,12 @@ coverage:
 	mkdir -p $(COV_DIR)/annotated
 	test ! -d $(COV_RUNS) || find $(COV_RUNS) -name results.dat -delete
 	-$(PYTHON) dv/run_tests.py -j $(JOBS) --out $(COV_RUNS) --simulator verilator --coverage \
-	  --report $(COV_DIR)/tests.json
+	  $(COV_ALL) --timeout-scale 3 --report $(COV_DIR)/tests.json
 	verilator_coverage --write $(COV_DIR)/merged.dat $$(find $(COV_RUNS) -name results.dat)
 	verilator_coverage --write-info $(COV_DIR)/coverage.info --annotate $(COV_DIR)/annotated \
 	  $(COV_DIR)/merged.dat
 	$(PYTHON) dv/check_coverage.py --runs $(COV_RUNS) --report $(COV_DIR)/tests.json \
-	  --merged $(COV_DIR)/merged.dat --lcov $(COV_DIR)/coverage.info --units $(COV_DIR)/units.txt
+	  --merged $(COV_DIR)/merged.dat --lcov $(COV_DIR)/coverage.info --units $(COV_DIR)/units.txt $(COV_ALL)
 
 # ============================================================================
 # Structural check and synthesis

@@ -9,11 +9,23 @@ Aoudad Code Coverage
 1. Measurement
 ==============
 
-Line and branch coverage of the RTL is measured with Verilator 5.052 on every
-cocotb test of ``dv/testlist.py``, unit and top-level alike. ``make coverage``
-builds every distinct design of the test list with line coverage and the
-cover points, runs every test, merges the coverage files and checks the
-result with ``dv/check_coverage.py``. The Verilator models are built with the
+Line and branch coverage of the RTL is measured with Verilator 5.052 on the
+cocotb tests of ``dv/testlist.py``, unit and top-level alike, except the long
+tests named in ``COVERAGE_SKIP`` of that file. ``make coverage`` builds every
+distinct design of the test list with line coverage and the cover points,
+runs the tests, merges the coverage files and checks the result with
+``dv/check_coverage.py``.
+
+The tests of ``COVERAGE_SKIP`` are target, fairness and scheduler tests of
+Aoudad-TM and the throughput, latency and RX-02 tests of Aoudad-RX, each
+lasting 2 to 17 minutes. They were chosen from the coverage files of a run
+of the whole list: taken longest first, a test was left out only when the
+tests still in the list reached every line, branch and cover point that the
+whole list reached. Together they take about half of the list's simulation
+time. ``make test`` runs them as usual, and ``make coverage COVERAGE_ALL=1``
+runs the whole list on Verilator. Verilator runs some of the testbenches
+slower than the event simulator, so the coverage run triples each test's
+wall-clock time-out. The Verilator models are built with the
 simulator's default optimisation settings.
 
 The files below are written to ``build/coverage``.
@@ -56,8 +68,9 @@ fails does not fail the gate, because its coverage up to the failure still
 counts and ``make test`` reports the failure. Such tests are listed in the
 output of the check.
 
-* A test of ``dv/testlist.py`` did not build or run, timed out, or left no
-  coverage file, or more than one.
+* A test of ``dv/testlist.py`` outside ``COVERAGE_SKIP`` did not build or
+  run, timed out, or left no coverage file, or more than one.
+* ``COVERAGE_SKIP`` names a test that the list does not have.
 * A coverage file cannot be parsed.
 * Line coverage of either block is below 90%.
 * Branch coverage of either block is below 90%.

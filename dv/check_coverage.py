@@ -13,7 +13,7 @@ from pathlib import Path
 
 DV = Path(__file__).resolve().parent
 sys.path.insert(0, str(DV))
-from testlist import TESTS  # noqa: E402
+from testlist import COVERAGE_SKIP, TESTS  # noqa: E402
 
 LINE_GOAL = 90.0
 BRANCH_GOAL = 90.0
@@ -141,12 +141,12 @@ def excluded_lines(root, path):
 # ============================================================================
 
 
-def check_runs(out, report, errors):
+def check_runs(out, report, tests, errors):
     statuses = json.loads(report.read_text()) if report.exists() else {}
     if not statuses:
         errors.append(f"no test report in {report}")
     files = []
-    for test in TESTS:
+    for test in tests:
         status = statuses.get(test.name, "not run")
         if status not in STATUS_RAN:
             errors.append(f"test {test.name} did not run ({status})")
@@ -228,10 +228,14 @@ def main():
     parser.add_argument("--merged", type=Path, required=True)
     parser.add_argument("--lcov", type=Path, required=True)
     parser.add_argument("--units", type=Path, help="write the unit table here too")
+    parser.add_argument("--all", action="store_true", help="the tests of COVERAGE_SKIP ran too")
     args = parser.parse_args()
 
     errors = []
-    files, failed = check_runs(args.runs, args.report, errors)
+    tests = [test for test in TESTS if args.all or test.name not in COVERAGE_SKIP]
+    for name in sorted(COVERAGE_SKIP - {test.name for test in TESTS}):
+        errors.append(f"COVERAGE_SKIP names {name}, which is not a test")
+    files, failed = check_runs(args.runs, args.report, tests, errors)
     try:
         merged = read_points(args.merged)
         lcov = read_lcov(args.lcov)
@@ -284,7 +288,9 @@ def main():
             errors.append(f"cover point {label} not hit")
 
     print()
-    print(f"{len(files)} coverage files from {len(TESTS)} tests")
+    print(f"{len(files)} coverage files from {len(tests)} tests")
+    if not args.all:
+        print(f"left out as listed in COVERAGE_SKIP: {len(TESTS) - len(tests)} tests")
     if failed:
         print(f"tests that failed but gave coverage: {', '.join(failed)}")
     for error in errors:

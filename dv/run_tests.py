@@ -18,7 +18,7 @@ from pathlib import Path
 DV = Path(__file__).resolve().parent
 sys.path.insert(0, str(DV))
 from jobserver import Queue, Slots  # noqa: E402
-from testlist import TESTS  # noqa: E402
+from testlist import COVERAGE_SKIP, TESTS  # noqa: E402
 
 SIM_DRIVER = os.environ.get("SIM_DRIVER", str(DV.parent / "tools" / "sim"))
 TEST_TIMES = DV / "test_times.json"
@@ -75,10 +75,11 @@ def run(group_dir, test, args):
     command += list(test.plusargs)
 
     start = time.monotonic()
-    code, timed_out, output = call(command, args.root, test.timeout)
+    timeout = round(test.timeout * args.timeout_scale)
+    code, timed_out, output = call(command, args.root, timeout)
     elapsed = time.monotonic() - start
     if timed_out:
-        return "timeout", f"wall time-out after {test.timeout} s", elapsed
+        return "timeout", f"wall time-out after {timeout} s", elapsed
     if not results.exists():
         return "no_results", f"no results ({output.strip()})", elapsed
 
@@ -120,6 +121,10 @@ def main():
     parser.add_argument("--simulator", default="default",
                         help="default (the event simulator of tools/) or verilator")
     parser.add_argument("--coverage", action="store_true", help="line coverage (Verilator)")
+    parser.add_argument("--all", action="store_true",
+                        help="with --coverage, also the tests of COVERAGE_SKIP")
+    parser.add_argument("--timeout-scale", type=float, default=1.0,
+                        help="multiply each test's wall-clock time-out")
     parser.add_argument("--root", type=Path, default=DV.parent, help="source tree")
     parser.add_argument("--out", type=Path, help="build folder")
     parser.add_argument("--build-timeout", type=int, default=3600)
@@ -131,6 +136,8 @@ def main():
                                               f"sim-{args.simulator}")).resolve()
 
     selected = [test for test in TESTS if not args.pattern or re.search(args.pattern, test.name)]
+    if args.coverage and not args.all:
+        selected = [test for test in selected if test.name not in COVERAGE_SKIP]
     if args.list:
         for test in selected:
             print(test.name)
