@@ -25,8 +25,11 @@ whole list reached. Together they take about half of the list's simulation
 time. ``make test`` runs them as usual, and ``make coverage COVERAGE_ALL=1``
 runs the whole list on Verilator. Verilator runs some of the testbenches
 slower than the event simulator, so the coverage run triples each test's
-wall-clock time-out. The Verilator models are built with the
-simulator's default optimisation settings.
+wall-clock time-out. The Verilator models are compiled at
+``-O1``, except the code that runs once at start-up, which registers the
+coverage points, and is compiled at ``-O0``. For Aoudad-TM's top level that
+one function took over 20 minutes to compile at ``-O1`` beside other jobs,
+and about 5 minutes in all at ``-O0``.
 
 The files below are written to ``build/coverage``.
 
