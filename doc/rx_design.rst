@@ -194,6 +194,11 @@ Each list hands out never-used entries from a fresh counter first and
 recycled entries after that. A free is a pulse and is always taken. It goes
 to a four-entry flop cache while the cache and the refills in flight leave
 room, and otherwise to the recycled FIFO in RAM, which refills the cache.
+The cache takes a free and a refill landing from the RAM in the same cycle.
+A free therefore reaches the RAM only when the cache and the refills in
+flight already account for four entries, and the cache is never empty while
+the RAM holds an entry. This keeps the four-cycle round trip through the RAM
+out of the offer latency.
 
 Each offer port holds one prefetched entry in a register. A take consumes it
 in its cycle, and the register is refilled at the clock edge that ends that
@@ -226,8 +231,9 @@ Assertions check that no port takes without an offer, that the two slot
 offers differ and are not in use, that no entry is freed while free (by a
 simulation-only ownership map), that each count equals the fresh, cached,
 recycled, in-flight and offered entries, that a free never finds the
-recycled FIFO full, and that a port is refilled within two cycles while free
-entries wait.
+recycled FIFO full, that the cache is not empty while the recycled FIFO holds
+an entry, and that a port is refilled within two cycles while a free entry
+that is not offered waits anywhere in the list.
 
 4. Input
 ========

@@ -46,9 +46,7 @@ RX_TESTS += [
 RX_TESTS += [
     Test("rx_formal_store_free", "rx_store_free_check", ("dv/rx_formal/rx_store_free_check.f",),
          ("rx_formal.test_rx_store_free",),
-         defines=("AUD_RX_N_STA=1", "AUD_RX_N_SLOT=16", "AUD_RX_N_PAGE=8"),
-         known_issue="the free list's refill assertion counts slots still in the recycled "
-                     "FIFO, and a slot port waits three or four cycles for them"),
+         defines=("AUD_RX_N_STA=1", "AUD_RX_N_SLOT=16", "AUD_RX_N_PAGE=8")),
 ]
 
 # ============================================================================

@@ -128,8 +128,8 @@ module rx_store_free_check
             && u_store.u_slot_free.offer_r[p] == SLOT_W'(s));
       end
       for (int i = 0; i < CACHE_DEPTH; i++) begin
-        slot_copies[s] += COPY_W'(i < 32'(u_store.u_slot_free.u_cache.count_r)
-            && u_store.u_slot_free.u_cache.slot_r[CACHE_W'(u_store.u_slot_free.u_cache.head_r
+        slot_copies[s] += COPY_W'(i < 32'(u_store.u_slot_free.cache_count_r)
+            && u_store.u_slot_free.cache_r[CACHE_W'(u_store.u_slot_free.cache_head_r
             + CACHE_W'(i))] == SLOT_W'(s));
       end
       for (int i = 0; i < N_SLOT; i++) begin
@@ -154,8 +154,8 @@ module rx_store_free_check
       page_copies[g] += COPY_W'(u_store.u_page_free.offer_valid_r[0]
           && u_store.u_page_free.offer_r[0] == PAGE_W'(g));
       for (int i = 0; i < CACHE_DEPTH; i++) begin
-        page_copies[g] += COPY_W'(i < 32'(u_store.u_page_free.u_cache.count_r)
-            && u_store.u_page_free.u_cache.slot_r[CACHE_W'(u_store.u_page_free.u_cache.head_r
+        page_copies[g] += COPY_W'(i < 32'(u_store.u_page_free.cache_count_r)
+            && u_store.u_page_free.cache_r[CACHE_W'(u_store.u_page_free.cache_head_r
             + CACHE_W'(i))] == PAGE_W'(g));
       end
       for (int i = 0; i < N_PAGE; i++) begin
@@ -173,19 +173,18 @@ module rx_store_free_check
   // Offer bound
   // ==========================================================================
 
-  // An offer register that is empty while an entry waits ready in the fresh
-  // range or the cache. Entries still in the recycled RAM or on their way
-  // to the cache are not counted, because they take up to four cycles.
-  logic       slot_ready;
-  logic       page_ready;
+  // An offer register that is empty while a free entry is not offered,
+  // wherever that entry is held
+  logic       slot_waits;
+  logic       page_waits;
   logic [2:0] starved;
   logic [2:0] starved_r;
   logic [2:0] starved_long;
 
-  assign slot_ready = u_store.u_slot_free.fresh_left || !u_store.u_slot_free.cache_empty;
-  assign page_ready = u_store.u_page_free.fresh_left || !u_store.u_page_free.cache_empty;
-  assign starved    = {!page_valid && page_ready, !frag_slot_valid && slot_ready,
-                       !reo_slot_valid && slot_ready};
+  assign slot_waits = 32'(free_slots) > 32'(reo_slot_valid) + 32'(frag_slot_valid);
+  assign page_waits = 32'(free_pages) > 32'(page_valid);
+  assign starved    = {!page_valid && page_waits, !frag_slot_valid && slot_waits,
+                       !reo_slot_valid && slot_waits};
 
   // Slot ports: run of two cycles before this one
   logic [1:0] slot_run_r;
@@ -206,32 +205,40 @@ module rx_store_free_check
   // Structure of one list
   // ==========================================================================
 
+  // Besides the counts and pointers, the cache holds an entry whenever the
+  // recycled FIFO or a refill in flight does. The offer bound rests on this.
   logic slot_shape_ok;
   logic page_shape_ok;
 
   assign slot_shape_ok = 32'(u_store.u_slot_free.fresh_r) <= N_SLOT
+      && ((u_store.u_slot_free.ram_count_r == '0 && !u_store.u_slot_free.refill_r[0])
+          || 32'(u_store.u_slot_free.reserved) >= CACHE_DEPTH - 1)
+      && (!u_store.u_slot_free.refill_r[1] || !u_store.u_slot_free.cache_empty)
       && 32'(u_store.u_slot_free.ram_count_r) <= N_SLOT
       && SLOT_W'(u_store.u_slot_free.ram_wr_ptr_r - u_store.u_slot_free.ram_rd_ptr_r)
          == SLOT_W'(u_store.u_slot_free.ram_count_r)
-      && 32'(u_store.u_slot_free.u_cache.count_r) + 32'(u_store.u_slot_free.refill_r[0])
+      && 32'(u_store.u_slot_free.cache_count_r) + 32'(u_store.u_slot_free.refill_r[0])
          + 32'(u_store.u_slot_free.refill_r[1]) <= CACHE_DEPTH
-      && CACHE_W'(u_store.u_slot_free.u_cache.tail_r - u_store.u_slot_free.u_cache.head_r)
-         == CACHE_W'(u_store.u_slot_free.u_cache.count_r)
+      && CACHE_W'(u_store.u_slot_free.cache_tail_r - u_store.u_slot_free.cache_head_r)
+         == CACHE_W'(u_store.u_slot_free.cache_count_r)
       && 32'(free_slots) == N_SLOT - 32'(u_store.u_slot_free.fresh_r)
-         + 32'(u_store.u_slot_free.u_cache.count_r) + 32'(u_store.u_slot_free.ram_count_r)
+         + 32'(u_store.u_slot_free.cache_count_r) + 32'(u_store.u_slot_free.ram_count_r)
          + 32'(u_store.u_slot_free.refill_r[0]) + 32'(u_store.u_slot_free.refill_r[1])
          + 32'(reo_slot_valid) + 32'(frag_slot_valid);
 
   assign page_shape_ok = 32'(u_store.u_page_free.fresh_r) <= N_PAGE
+      && ((u_store.u_page_free.ram_count_r == '0 && !u_store.u_page_free.refill_r[0])
+          || 32'(u_store.u_page_free.reserved) >= CACHE_DEPTH - 1)
+      && (!u_store.u_page_free.refill_r[1] || !u_store.u_page_free.cache_empty)
       && 32'(u_store.u_page_free.ram_count_r) <= N_PAGE
       && PAGE_W'(u_store.u_page_free.ram_wr_ptr_r - u_store.u_page_free.ram_rd_ptr_r)
          == PAGE_W'(u_store.u_page_free.ram_count_r)
-      && 32'(u_store.u_page_free.u_cache.count_r) + 32'(u_store.u_page_free.refill_r[0])
+      && 32'(u_store.u_page_free.cache_count_r) + 32'(u_store.u_page_free.refill_r[0])
          + 32'(u_store.u_page_free.refill_r[1]) <= CACHE_DEPTH
-      && CACHE_W'(u_store.u_page_free.u_cache.tail_r - u_store.u_page_free.u_cache.head_r)
-         == CACHE_W'(u_store.u_page_free.u_cache.count_r)
+      && CACHE_W'(u_store.u_page_free.cache_tail_r - u_store.u_page_free.cache_head_r)
+         == CACHE_W'(u_store.u_page_free.cache_count_r)
       && 32'(free_pages) == N_PAGE - 32'(u_store.u_page_free.fresh_r)
-         + 32'(u_store.u_page_free.u_cache.count_r) + 32'(u_store.u_page_free.ram_count_r)
+         + 32'(u_store.u_page_free.cache_count_r) + 32'(u_store.u_page_free.ram_count_r)
          + 32'(u_store.u_page_free.refill_r[0]) + 32'(u_store.u_page_free.refill_r[1])
          + 32'(page_valid);
 

@@ -25,6 +25,7 @@ module aud_rx_store_free #(
 
   localparam int CACHE_DEPTH = 4;
   localparam int CACHE_W = $clog2(CACHE_DEPTH + 1);
+  localparam int CACHE_PW = $clog2(CACHE_DEPTH);
   localparam int PORT_W = (PORTS > 1) ? $clog2(PORTS) : 1;
   localparam logic [IW-1:0] LAST = IW'(DEPTH - 1);
 
@@ -40,9 +41,7 @@ module aud_rx_store_free #(
   logic [     NW-1:0]         fresh_r;
   logic                       fresh_left;
   logic                       cache_empty;
-  logic                       cache_full;
   logic [     IW-1:0]         cache_head;
-  logic [CACHE_W-1:0]         cache_count;
   logic                       cache_pop;
 
   // ==========================================================================
@@ -101,22 +100,27 @@ module aud_rx_store_free #(
   // Recycled entries
   // ==========================================================================
 
-  logic [     IW-1:0] ram_wr_ptr_r;
-  logic [     IW-1:0] ram_rd_ptr_r;
-  logic [     NW-1:0] ram_count_r;
-  logic [        1:0] refill_r;
-  logic [CACHE_W+1:0] reserved;
-  logic               to_cache;
-  logic               to_ram;
-  logic               refill;
-  logic [     IW-1:0] ram_rd_data;
-  logic               cache_push;
-  logic [     IW-1:0] cache_push_entry;
+  logic [      IW-1:0] ram_wr_ptr_r;
+  logic [      IW-1:0] ram_rd_ptr_r;
+  logic [      NW-1:0] ram_count_r;
+  logic [         1:0] refill_r;
+  logic [ CACHE_W+1:0] reserved;
+  logic                to_cache;
+  logic                to_ram;
+  logic                refill;
+  logic [      IW-1:0] ram_rd_data;
+  logic [      IW-1:0] cache_r         [CACHE_DEPTH];
+  logic [CACHE_PW-1:0] cache_head_r;
+  logic [CACHE_PW-1:0] cache_tail_r;
+  logic [CACHE_PW-1:0] cache_free_at;
+  logic [ CACHE_W-1:0] cache_count_r;
+  logic [ CACHE_W-1:0] cache_count_nxt;
 
-  // Cache entries held plus refills in flight. The cache has one push port,
-  // so a free goes to the RAM in a cycle where a refill lands.
-  assign reserved = (CACHE_W + 2)'(cache_count) + refill_r[0] + refill_r[1];
-  assign to_cache = i_free_valid && !refill_r[1] && reserved < (CACHE_W + 2)'(CACHE_DEPTH);
+  // Cache entries held plus refills in flight. A free goes to the RAM only
+  // when these fill the cache, so the cache is never empty while the RAM
+  // holds an entry.
+  assign reserved = (CACHE_W + 2)'(cache_count_r) + refill_r[0] + refill_r[1];
+  assign to_cache = i_free_valid && reserved < (CACHE_W + 2)'(CACHE_DEPTH);
   assign to_ram   = i_free_valid && !to_cache;
   assign refill   = ram_count_r != '0 && reserved + to_cache < (CACHE_W + 2)'(CACHE_DEPTH);
 
@@ -151,23 +155,41 @@ module aud_rx_store_free #(
       .i_wr_data(i_free)
   );
 
-  assign cache_push       = refill_r[1] || to_cache;
-  assign cache_push_entry = refill_r[1] ? ram_rd_data : i_free;
+  // ==========================================================================
+  // Cache
+  // ==========================================================================
 
-  aud_fifo #(
-      .DEPTH(CACHE_DEPTH),
-      .WIDTH(IW)
-  ) u_cache (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (cache_push),
-      .i_data (cache_push_entry),
-      .o_full (cache_full),
-      .i_pop  (cache_pop),
-      .o_data (cache_head),
-      .o_empty(cache_empty),
-      .o_count(cache_count)
-  );
+  // The cache takes a refill landing from the RAM and a free in the same
+  // cycle. Sending that free to the RAM instead would leave a port without an
+  // offer for up to four cycles.
+  assign cache_free_at   = cache_tail_r + CACHE_PW'(refill_r[1]);
+  assign cache_count_nxt = cache_count_r + refill_r[1] + to_cache - cache_pop;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cache_head_r  <= '0;
+      cache_tail_r  <= '0;
+      cache_count_r <= '0;
+    end else begin
+      if (cache_pop) begin
+        cache_head_r <= cache_head_r + 1'b1;
+      end
+      cache_tail_r  <= cache_free_at + CACHE_PW'(to_cache);
+      cache_count_r <= cache_count_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (refill_r[1]) begin
+      cache_r[cache_tail_r] <= ram_rd_data;
+    end
+    if (to_cache) begin
+      cache_r[cache_free_at] <= i_free;
+    end
+  end
+
+  assign cache_head  = cache_r[cache_head_r];
+  assign cache_empty = (cache_count_r == '0);
 
   // ==========================================================================
   // Free count
@@ -262,7 +284,7 @@ module aud_rx_store_free #(
 
   a_list_total :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(free_count_r) == DEPTH - 32'(fresh_r) + 32'(cache_count) + 32'(ram_count_r)
+      32'(free_count_r) == DEPTH - 32'(fresh_r) + 32'(cache_count_r) + 32'(ram_count_r)
       + 32'(refill_r[0]) + 32'(refill_r[1]) + 32'(offered))
   else $error("aud_rx_store_free: free count %0d does not match the list", free_count_r);
 
@@ -271,8 +293,12 @@ module aud_rx_store_free #(
   else $error("aud_rx_store_free: free into a full recycled FIFO");
 
   a_cache_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cache_push |-> !cache_full || cache_pop)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cache_count_nxt <= CACHE_W'(CACHE_DEPTH))
   else $error("aud_rx_store_free: cache overflow");
+
+  a_cache_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_count_r != '0 |-> !cache_empty)
+  else $error("aud_rx_store_free: cache empty while the recycled FIFO holds %0d", ram_count_r);
 
   // An empty offer is refilled within two cycles while free entries wait
   logic [PORTS-1:0]      starved;

@@ -21,6 +21,11 @@ def bit(signal):
     return int(signal.value) & 1
 
 
+def landing(free_list):
+    """A refill read from the recycled FIFO reaches the cache in this cycle."""
+    return bool(int(free_list.refill_r.value) & 2)
+
+
 @cocotb.test()
 async def random_takes_and_frees(dut):
     """Both lists drained and refilled at changing rates, the recycled FIFO in use."""
@@ -36,7 +41,8 @@ async def random_takes_and_frees(dut):
     slots_out = set()
     pages_out = set()
     seen = {"recycled slots": 0, "recycled pages": 0, "no slot": 0, "no page": 0,
-            "both slot takes": 0}
+            "both slot takes": 0, "slot free as a refill lands": 0,
+            "page free as a refill lands": 0}
 
     for phase in range(PHASES):
         take_rate, free_rate = random.choice(RATES)
@@ -71,11 +77,15 @@ async def random_takes_and_frees(dut):
             if page_take:
                 pages_out.add(int(dut.page.value))
 
-            seen["recycled slots"] += int(dut.u_store.u_slot_free.ram_count_r.value) != 0
-            seen["recycled pages"] += int(dut.u_store.u_page_free.ram_count_r.value) != 0
+            slot_list = dut.u_store.u_slot_free
+            page_list = dut.u_store.u_page_free
+            seen["recycled slots"] += int(slot_list.ram_count_r.value) != 0
+            seen["recycled pages"] += int(page_list.ram_count_r.value) != 0
             seen["no slot"] += len(slots_out) == N_SLOT
             seen["no page"] += len(pages_out) == N_PAGE
             seen["both slot takes"] += reo_take and frag_take
+            seen["slot free as a refill lands"] += bool(slot_free) and landing(slot_list)
+            seen["page free as a refill lands"] += bool(page_free) and landing(page_list)
 
     await FallingEdge(dut.i_clk)
     for name in ("i_reo_slot_take", "i_frag_slot_take", "i_page_take", "i_slot_free_valid",
