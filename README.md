@@ -87,7 +87,7 @@ by the times of the last run in the build folder or else by
 | `make test` | Unit and top-level tests on the simulator, including the target measurements |
 | `make elab` | Structural check of each block's top level by the synthesis tool (no latch, loop, undriven or multiply driven net) |
 | `make mutants` | The mutant table, each row against its test |
-| `make coverage` | All tests on Verilator, failing below 90% of lines or branches of either block or on any cover point of the test plans not hit |
+| `make coverage` | The tests on Verilator, less the long ones of `COVERAGE_SKIP` whose lines, branches and cover points the others reach (`doc/coverage.rst`), failing below 90% of lines or branches of either block or on any cover point of the test plans not hit |
 | `make formal` | SymbiYosys proofs, Aoudad-TM at 4 stations and 16 blocks, Aoudad-RX's free lists at 16 slots and 8 pages |
 
 The release checks below run outside CI. The tools that run each step are
