@@ -327,7 +327,7 @@ module aud_rx_reo_step
     wait_now      = 1'b0;
     read_req      = 1'b0;
     read_blk      = '0;
-    phase_nxt     = phase_r;
+    phase_nxt     = busy_r ? phase_r : PH_WAIT;
     target_nxt    = target_r;
     dir_done_nxt  = busy_r ? dir_done_r : 1'b0;
     dir_push      = 1'b0;

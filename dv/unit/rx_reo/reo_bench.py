@@ -125,6 +125,8 @@ class Bench:
         self.frees = deque()
         self.group_slots = deque()
         self.take_group = 0
+        self.hoard = False  # keep every fragment offer, to run the store dry
+        self.hoarded = []
 
         # counters
         self.reserved = 0
@@ -286,6 +288,12 @@ class Bench:
         cmd = CMD.pack(op=CMD_STA_DEL, sta=sta)
         self.command(REC.pack(is_cmd=1, cmd=cmd), lambda: self.model.station_delete(sta))
 
+    def release_hoard(self):
+        """Slots kept from the fragment offer go back to the store."""
+        self.hoard = False
+        self.frees.extend(self.hoarded)
+        self.hoarded = []
+
     def reserve(self, wanted):
         """Reservation of one slot and one page, refused near the end of either."""
         if wanted is not None:
@@ -333,7 +341,10 @@ class Bench:
             # fragment unit's own reservations keep them
             take = 0
             spare = int(dut.o_free_slots.value) - self.reserved > RESERVE_MARGIN
-            if self.take_group and spare and int(dut.o_frag_slot_valid.value):
+            if self.hoard and int(dut.o_frag_slot_valid.value):
+                take = 1
+                self.hoarded.append(int(dut.o_frag_slot.value))
+            elif self.take_group and spare and int(dut.o_frag_slot_valid.value):
                 take = 1
                 self.group_slots.append(int(dut.o_frag_slot.value))
                 self.take_group -= 1

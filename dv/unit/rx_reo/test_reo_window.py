@@ -269,3 +269,31 @@ async def test_latency_beside_move(dut):
     bench.check()
     dut._log.info("in-order frames beside a 17-block move: %d cycles at most to the direct "
                   "queue", max(bench.latency))
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_wait_after_move(dut):
+    """A hold that finds no slot in its first cycle, decided after an
+    operation that ended in a move, waits with its own window start."""
+    bench = await start(dut, 23)
+    bench.add(6, 0, 0, WIN_64)
+    bench.add(7, 0, 2000, WIN_64)
+    await bench.settle()
+
+    # the fragment port keeps every slot but the one offered to the pipeline
+    bench.hoard = True
+    while int(dut.o_free_slots.value) > 1 or int(dut.o_frag_slot_valid.value):
+        await bench.cycles(1)
+
+    # the hold takes the last slot, and the BlockAckReq ends in a move
+    bench.mpdu(6, 0, 20, resv=True)
+    bench.bar(6, 0, 10)
+    bench.mpdu(7, 0, 2005, resv=True)
+    await bench.cycles(100)
+    assert int(dut.u_reo.u_step.busy_r.value), "the hold did not wait for a slot"
+    bench.release_hoard()
+
+    for seq in range(2000, 2005):
+        bench.mpdu(7, 0, seq)
+    await bench.settle()
+    bench.check()
