@@ -83,9 +83,14 @@ the first alone on an agreement command.
 
 A record that may need a slot (an MPDU of a session that the radio's
 agreement copy shows with an agreement, and every fragment) reserves one slot
-and one page at its handshake when ``free_slots`` minus the slots reserved and
-``free_pages`` minus the pages reserved both exceed the reservations of that
-cycle. The record then carries ``resv``. The unit that disposes of a record
+and one page at its handshake when ``free_slots`` minus the slots reserved
+exceeds the reservations of that cycle by more than one and ``free_pages``
+minus the pages reserved exceeds them. The spare slot is needed because the
+store offers slots on two ports, one for the session pipeline and one for the
+fragment unit. The last free slot can sit in the offer of the port that the
+reserving unit does not take from, and a hold that waits at the decide stage
+for an offer that never comes would stop the pipeline, its timeout checks
+included. The record then carries ``resv``. The unit that disposes of a record
 pulses the matching ``*_resv_rel`` once for each reservation. A unit that
 takes a slot or page from the store releases the reservation in the cycle of
 the take or later, never earlier, so that the free count never drops below
@@ -299,11 +304,11 @@ Two counts hold the slots and the pages reserved and not yet released. A
 record that needs a reservation (section 2.2) asks for it two cycles after its
 handshake, and the requests of one cycle are granted in radio order while
 ``i_free_slots`` and ``i_free_pages``, less the counts, cover the requests
-granted before. Each ``*_resv_rel`` pulse takes one from its count, and all
+granted before, with one slot to spare (section 2.2). Each ``*_resv_rel`` pulse takes one from its count, and all
 four may arrive in one cycle. Because a record is taken only while the larger
 count plus the records not yet decided is at most 45, the records being
 processed never hold more than 48 reservations, and a request is refused only
-when fewer than 48 slots or 48 pages are free.
+when fewer than 49 slots or 48 pages are free.
 
 4.3 Arbiter and commands
 ------------------------

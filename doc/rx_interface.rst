@@ -353,9 +353,9 @@ A record that may be held for reordering or collected as a fragment reserves
 one slot and one page at its handshake. These records are the MPDUs of a
 session with an agreement and every fragment. A record gets its reservation
 while the free slots and the free pages, less those reserved by records still
-being processed, cover it. Records being processed never hold more than 48
-reservations, so a reservation is refused only when fewer than 48 slots or 48
-pages are free. Slots are in use while they hold a frame that is held, a
+being processed, cover it with one slot to spare. Records being processed
+never hold more than 48 reservations, so a reservation is refused only when
+fewer than 49 slots or 48 pages are free. Slots are in use while they hold a frame that is held, a
 fragment that is collected, or a descriptor that is queued for the delivery
 port. Pages are in use while they hold a held frame. A page holds the held
 frames of one session whose sequence numbers share bits 9 to 6, so the two

@@ -151,13 +151,17 @@ module aud_rx_in
   assign slot_room = {1'b0, i_free_slots} - (SLOTN_W + 1)'(resv_slots_r);
   assign page_room = {1'b0, i_free_pages} - (PAGEN_W + 1)'(resv_pages_r);
 
-  // Requests of one cycle are granted in radio order while both rooms last
+  // Requests of one cycle are granted in radio order while both rooms last.
+  // One free slot is kept back from the reservations, because it can be the
+  // offer of the other slot port, which the reserving unit cannot take. A
+  // hold that waits on an empty port would otherwise stop the pipeline.
   always_comb begin
     logic [1:0] ahead;
     ahead = '0;
     for (int r = 0; r < N_RADIO; r++) begin
       resv_grant[r] = resv_req[r] && !slot_room[SLOTN_W] && !page_room[PAGEN_W] &&
-          (slot_room > (SLOTN_W + 1)'(ahead)) && (page_room > (PAGEN_W + 1)'(ahead));
+          (slot_room > (SLOTN_W + 1)'(ahead) + 1'b1) &&
+          (page_room > (PAGEN_W + 1)'(ahead));
       ahead = ahead + 2'(resv_req[r]);
     end
   end
@@ -179,7 +183,8 @@ module aud_rx_in
   // Admission
   // A record is taken only while the reservations held and the records not
   // yet decided leave room for one record from every radio. A reservation
-  // is then refused only when fewer than RESV_MAX slots or pages are free.
+  // is then refused only when fewer than RESV_MAX + 1 slots or RESV_MAX
+  // pages are free.
   assign resv_held = (resv_slots_r > resv_pages_r) ? resv_slots_r : resv_pages_r;
   assign resv_claimed = (RESV_W + 2)'(resv_held) + (RESV_W + 2)'(undecided[0]) +
       (RESV_W + 2)'(undecided[1]) + (RESV_W + 2)'(undecided[2]);
@@ -383,10 +388,11 @@ module aud_rx_in
       int'(resv_pages_r) <= int'(i_free_pages) + 1)
   else $error("aud_rx_in: more reservations than free slots or pages");
 
-  // Refusals only when fewer than RESV_MAX slots or pages are free
+  // Refusals only when fewer than RESV_MAX + 1 slots or RESV_MAX pages are
+  // free
   a_resv_refused_low :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (resv_req & ~resv_grant) == '0 || int'(i_free_slots) < RESV_MAX ||
+      (resv_req & ~resv_grant) == '0 || int'(i_free_slots) < RESV_MAX + 1 ||
       int'(i_free_pages) < RESV_MAX)
   else $error("aud_rx_in: refused with %0d slots, %0d pages", i_free_slots, i_free_pages);
 

@@ -483,7 +483,7 @@ class Model:
     def reservation(self, cycle):
         """True when the reservation must be given, None when it may be refused."""
         slots_free, pages_free = self.free_counts(cycle)
-        if slots_free >= RESERVE_MAX and pages_free >= RESERVE_MAX:
+        if slots_free >= RESERVE_MAX + 1 and pages_free >= RESERVE_MAX:
             return True
         return None
 
