@@ -16,20 +16,25 @@ distinct design of the test list with line coverage and the cover points,
 runs the tests, merges the coverage files and checks the result with
 ``dv/check_coverage.py``.
 
-The tests of ``COVERAGE_SKIP`` are target, fairness and scheduler tests of
-Aoudad-TM and the throughput, latency and RX-02 tests of Aoudad-RX, each
-lasting 2 to 17 minutes. They were chosen from the coverage files of a run
-of the whole list: taken longest first, a test was left out only when the
-tests still in the list reached every line, branch and cover point that the
-whole list reached. Together they take about half of the list's simulation
-time. ``make test`` runs them as usual, and ``make coverage COVERAGE_ALL=1``
-runs the whole list on Verilator. Verilator runs some of the testbenches
-slower than the event simulator, so the coverage run triples each test's
-wall-clock time-out. The Verilator models are compiled at
-``-O1``, except the code that runs once at start-up, which registers the
-coverage points, and is compiled at ``-O0``. For Aoudad-TM's top level that
-one function took over 20 minutes to compile at ``-O1`` beside other jobs,
-and about 5 minutes in all at ``-O0``.
+The tests of ``COVERAGE_SKIP`` are long target, latency, fairness,
+scheduler and stress tests of Aoudad-TM and the throughput, latency and RX-02
+tests of Aoudad-RX, each lasting 2 to 17 minutes on the event simulator. They
+were chosen from the coverage files of the list's tests on one commit: taken
+longest first, a test was left out only when the tests still in the list
+reached every line, branch and cover point that the whole list reached.
+Together they take more than half of the list's simulation time. ``make
+test`` runs them as usual, and ``make coverage COVERAGE_ALL=1`` runs the
+whole list on Verilator. The wall-clock time-outs of the list were
+set for the event simulator, so the coverage run triples them.
+
+The Verilator models are compiled at ``-O1``, except the code that runs once
+at start-up, which registers the coverage points and is compiled at ``-O0``.
+For Aoudad-TM's top level that one function took over 20 minutes to compile
+at ``-O1`` beside other jobs, and the whole model about 5 minutes at
+``-O0``. The testbench may read and write the signals of its own top level,
+and only read those below it (``dv/sim_public.vlt``), because a signal that
+can be written from outside makes the model evaluate the whole design at
+each input change. That made ``top_smoke`` about 3.5 times faster.
 
 The files below are written to ``build/coverage``.
 

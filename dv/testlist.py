@@ -277,11 +277,12 @@ TESTS += RX_TESTS
 # make test runs them as usual, and make coverage COVERAGE_ALL=1 runs them on
 # Verilator too.
 COVERAGE_SKIP = frozenset({
-    "top_target_throughput", "top_fair_deploy_paced", "top_target_fairness_deploy",
-    "top_sched_scale", "top_sched_events", "top_sched_events_toggle", "top_stress_cases",
-    "top_sched_rv01", "atf_smoke", "top_plan_cases_fairness", "top_sched_rv02",
-    "top_target_fairness", "top_sched_rv04", "top_sched_out_at_close", "top_plan_cases",
-    "rx_review_rx02", "rx_target_throughput", "rx_target_latency",
+    "top_target_throughput", "top_plan_latency", "top_fair_deploy_paced",
+    "top_target_fairness_deploy", "top_sched_scale", "top_sched_events",
+    "top_sched_events_toggle", "top_stress_cases", "top_sched_rv01", "atf_smoke",
+    "top_plan_cases_fairness", "top_sched_rv02", "top_target_fairness", "top_sched_rv04",
+    "top_sched_out_at_close", "top_plan_cases", "rx_review_rx02", "rx_target_throughput",
+    "rx_target_latency",
 })
 
 # Soak seeds, listed only for make soak

@@ -33,7 +33,9 @@ class CompletionProbe:
     def __init__(self, env):
         self.env = env
         top = env.dut.u_dut
-        self.rx = [getattr(top.u_bat, "g_rx")[radio].u_rx.state_r for radio in range(3)]
+        # Generate scopes are looked up by name, which both simulators resolve
+        self.rx = [top.u_bat._id(f"g_rx[{radio}]", extended=False).u_rx.state_r
+                   for radio in range(3)]
         self.bat = top.u_bat.u_walk.state_r
         self.buf = top.u_buf.u_walk.state_r
         self.busy_valid = top.u_bat.o_busy_valid

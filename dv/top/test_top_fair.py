@@ -76,7 +76,9 @@ class RingCheck:
     """
 
     def __init__(self, dut, credits, txop):
-        self.ring = dut.u_dut.u_atf.g_radio[0].g_ac[BE].u_ring
+        # Generate scopes are looked up by name, which both simulators resolve
+        radio = dut.u_dut.u_atf._id("g_radio[0]", extended=False)
+        self.ring = radio._id(f"g_ac[{BE}]", extended=False).u_ring
         self.clk = dut.clk
         self.credits = credits
         self.txop = txop

@@ -17,6 +17,11 @@ INIT_LIMIT = 12_288
 CYCLE_US = 4          # clock cycles per microsecond of the time base
 
 
+def ring_scope(dut, radio, ac):
+    """Ring of one radio and AC, its generate scopes looked up by name."""
+    return dut._id(f"g_radio[{radio}]", extended=False)._id(f"g_ac[{ac}]", extended=False).u_ring
+
+
 def pack(fields):
     """Fields MSB first as (value, width)."""
     word = 0
@@ -353,7 +358,7 @@ async def random_traffic(dut, seed, hold):
             reached["load"] += bin(int(dut.load_issue.value)).count("1")
             for r in range(N_RADIO):
                 for a in range(N_AC):
-                    reached["swap"] += int(dut.g_radio[r].g_ac[a].u_ring.swap.value)
+                    reached["swap"] += int(ring_scope(dut, r, a).swap.value)
 
     cocotb.start_soon(census())
 
@@ -464,7 +469,7 @@ async def random_traffic(dut, seed, hold):
                 expect = sum(servable(stations[s], r, a, now, bench.lifetime) for s in range(count))
                 seen = ring_count(r, a)
                 if seen != expect:
-                    ring = dut.g_radio[r].g_ac[a].u_ring
+                    ring = ring_scope(dut, r, a)
                     cur = int(ring.cur_r.value)
                     heads = int(ring.head_r.value)
                     counts = int(ring.count_r.value)
