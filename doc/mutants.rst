@@ -72,6 +72,7 @@ Seed    Count  Rows            Reason
 5       1      42              Refill after row 38 left
 6       1      43              Refill after row 1 left
 7       1      44              Refill after row 41 left
+18      30     45 to 74        Receive engine units
 ======  =====  ==============  ==========================================
 
 4. Rows that left
@@ -143,7 +144,15 @@ it with row 44.
 (or the single line elsewhere in the file with the same text, if the line
 has moved) and runs the row's test through ``dv/run_tests.py``. The
 outcomes of ``make mutants`` on the current RTL are given below. The run
-takes a few minutes of wall time on 8 jobs.
+takes a few minutes of wall time on 8 jobs. The 30 rows of the receive engine
+take about three minutes on 2 jobs, most of it in ``rx_reo_random`` for row
+68 (110 s), while every other row's test runs for 2 to 18 s.
+
+Rows 67 and 69 do not build, so they are reported as invalid until they leave
+the table as section 4 describes. Row 67 drops the term before ``.sess``, which
+leaves a member select on a single bit. Row 69 moves ``ACT_COMPLETE`` from 5
+to 6, the value of ``ACT_CMD_DONE``. Rows 56 and 66 are waived as equivalent
+(section 7).
 
 .. list-table:: Mutant outcomes
    :header-rows: 1
@@ -397,6 +406,246 @@ takes a few minutes of wall time on 8 jobs.
      - ``top_plan_cases``
      - killed
      -
+   * - 45
+     - ``aud_rx_reo_sweep.sv:40``
+     - ``drop_term``
+     - ``assign recirculate = out_valid_r && !timed && !i_check_ready && !i_push;``
+     - ``assign recirculate = out_valid_r && !i_check_ready && !i_push;``
+     - ``rx_mutants_stalled_moves``
+     - killed
+     -
+   * - 46
+     - ``aud_rx_score_ctx.sv:310``
+     - ``invert_condition``
+     - ``if (u1_valid_r && u1_r.query) begin``
+     - ``if (!(u1_valid_r && u1_r.query)) begin``
+     - ``rx_top_smoke``
+     - killed
+     -
+   * - 47
+     - ``aud_rx_out.sv:497``
+     - ``invert_condition``
+     - ``if (!i_rst_n) begin``
+     - ``if (!(!i_rst_n)) begin``
+     - ``rx_top_fragments``
+     - killed
+     -
+   * - 48
+     - ``aud_rx_score_ctx.sv:129``
+     - ``swap_add_sub``
+     - ``rank_nxt[c] = rank_r[c] + 1'b1;``
+     - ``rank_nxt[c] = rank_r[c] - 1'b1;``
+     - ``rx_top_scoreboard``
+     - killed
+     -
+   * - 49
+     - ``aud_rx_reo_step.sv:210``
+     - ``swap_equality``
+     - ``|| !(is_frame || op.kind == OP_BAR || op.kind == OP_DEL || op.kind == OP_CHECK);``
+     - ``|| !(is_frame || op.kind != OP_BAR || op.kind == OP_DEL || op.kind == OP_CHECK);``
+     - ``rx_mutants_stalled_moves``
+     - killed
+     -
+   * - 50
+     - ``aud_rx_frag.sv:627``
+     - ``invert_condition``
+     - ``if (!i_rst_n) begin``
+     - ``if (!(!i_rst_n)) begin``
+     - ``rx_top_smoke``
+     - killed
+     -
+   * - 51
+     - ``aud_rx_frag.sv:220``
+     - ``invert_condition``
+     - ``if (in_pop) begin``
+     - ``if (!(in_pop)) begin``
+     - ``rx_top_smoke``
+     - killed
+     -
+   * - 52
+     - ``aud_rx_out.sv:458``
+     - ``drop_term``
+     - ``r2_valid_r <= r1_valid_r && !squash_r1;``
+     - ``r2_valid_r <= r1_valid_r;``
+     - ``rx_top_fragments``
+     - killed
+     -
+   * - 53
+     - ``aud_rx_reo_step.sv:209``
+     - ``drop_term``
+     - ``assign room = (i_dir_room && i_rel_room)``
+     - ``assign room = (i_dir_room)``
+     - ``rx_mutants_stalled_moves``
+     - killed
+     -
+   * - 54
+     - ``aud_rx_frag.sv:269``
+     - ``off_by_one``
+     - ``for (int i = 0; i < N_FCTX; i++) begin``
+     - ``for (int i = 1; i < N_FCTX; i++) begin``
+     - ``rx_top_smoke``
+     - killed
+     -
+   * - 55
+     - ``aud_rx_reo_step.sv:568``
+     - ``invert_condition``
+     - ``if (released_step) begin``
+     - ``if (!(released_step)) begin``
+     - ``rx_reo_commands``
+     - killed
+     -
+   * - 56
+     - ``aud_rx_csr_cnt.sv:275``
+     - ``stuck_reset``
+     - ``rcv_hist1_valid_r <= 1'b0;``
+     - ``rcv_hist1_valid_r <= 1'b1;``
+     - ``rx_top_smoke``
+     - waived
+     - Equivalent, see section 7
+   * - 57
+     - ``aud_rx_frag.sv:167``
+     - ``drop_term``
+     - ``assign in_pop          = head_ready && s1_accept;``
+     - ``assign in_pop          = head_ready;``
+     - ``rx_top_fragments``
+     - killed
+     -
+   * - 58
+     - ``aud_rx_out.sv:360``
+     - ``swap_add_sub``
+     - ``assign in_flight = OUT_CW'(r1_valid_r) + OUT_CW'(r2_valid_r);``
+     - ``assign in_flight = OUT_CW'(r1_valid_r) - OUT_CW'(r2_valid_r);``
+     - ``rx_top_traffic``
+     - killed
+     -
+   * - 59
+     - ``aud_rx_out.sv:367``
+     - ``off_by_one``
+     - ``for (int pass = 0; pass < 2; pass++) begin``
+     - ``for (int pass = 1; pass < 2; pass++) begin``
+     - ``rx_mutants_expiry_behind_release``
+     - killed
+     -
+   * - 60
+     - ``aud_rx_store_free.sv:121``
+     - ``swap_equality``
+     - ``assign refill   = ram_count_r != '0 && reserved + to_cache < (CACHE_W + 2)'(CACHE_DEPTH);``
+     - ``assign refill   = ram_count_r == '0 && reserved + to_cache < (CACHE_W + 2)'(CACHE_DEPTH);``
+     - ``rx_top_smoke``
+     - killed
+     -
+   * - 61
+     - ``aud_rx_csr_cnt.sv:267``
+     - ``swap_equality``
+     - ``rcv_wr_en   = rcv_s2_r.valid && rcv_s2_r.op == OP_EVENT;``
+     - ``rcv_wr_en   = rcv_s2_r.valid && rcv_s2_r.op != OP_EVENT;``
+     - ``rx_top_smoke``
+     - killed
+     -
+   * - 62
+     - ``aud_rx_score_ctx.sv:275``
+     - ``off_by_one``
+     - ``mask_new = set ? (base | (SB_WORDS'(1) << word)) : base;``
+     - ``mask_new = set ? (base | (SB_WORDS'(2) << word)) : base;``
+     - ``rx_top_smoke``
+     - killed
+     -
+   * - 63
+     - ``aud_rx_reo_issue.sv:63``
+     - ``drop_term``
+     - ``assign room = i_init_done && (count_r < (OPBUF_W + 1)'(OPBUF_DEPTH - 1));``
+     - ``assign room = i_init_done;``
+     - ``rx_reo_commands``
+     - killed
+     -
+   * - 64
+     - ``aud_rx_in_front.sv:311``
+     - ``off_by_one``
+     - ``(REC_CW + 1)'(rec_count);``
+     - ``(REC_CW + 2)'(rec_count);``
+     - ``rx_top_smoke``
+     - waived
+     - Equivalent, see section 7
+   * - 65
+     - ``aud_rx_frag.sv:465``
+     - ``off_by_one``
+     - ``for (int i = 0; i < N_FCTX; i++) begin``
+     - ``for (int i = 1; i < N_FCTX; i++) begin``
+     - ``rx_top_smoke``
+     - killed
+     -
+   * - 66
+     - ``aud_rx_in.sv:188``
+     - ``off_by_one``
+     - ``(resv_claimed <= (RESV_W + 2)'(RESV_MAX - N_RADIO));``
+     - ``(resv_claimed <= (RESV_W + 3)'(RESV_MAX - N_RADIO));``
+     - ``rx_top_smoke``
+     - waived
+     - Equivalent, see section 7
+   * - 67
+     - ``aud_rx_reo_queue.sv:108``
+     - ``drop_term``
+     - ``if (rel_used_r[index] && rel_data_r[index].sess == dir_data_r[dir_head_r].sess && older(``
+     - ``if (rel_used_r[index].sess == dir_data_r[dir_head_r].sess && older(``
+     - ``rx_reo_window``
+     - invalid
+     -
+   * - 68
+     - ``aud_rx_reo_step.sv:655``
+     - ``swap_add_sub``
+     - ``predicted = {eng_st_r.mapped[idx_of(last_blk_r+1'b1)], last_blk_r + 1'b1};``
+     - ``predicted = {eng_st_r.mapped[idx_of(last_blk_r+1'b1)], last_blk_r - 1'b1};``
+     - ``rx_reo_random``
+     - killed
+     -
+   * - 69
+     - ``aud_rx_frag.sv:94``
+     - ``off_by_one``
+     - ``ACT_COMPLETE = 3'd5,``
+     - ``ACT_COMPLETE = 3'd6,``
+     - ``rx_top_traffic``
+     - invalid
+     -
+   * - 70
+     - ``aud_rx_reo_step.sv:170``
+     - ``off_by_one``
+     - ``entry = (age == 2) ? hist2_r : ((age == 1) ? hist1_r : wr_r);``
+     - ``entry = (age == 3) ? hist2_r : ((age == 1) ? hist1_r : wr_r);``
+     - ``rx_reo_window``
+     - killed
+     -
+   * - 71
+     - ``aud_rx_reo_block.sv:60``
+     - ``swap_add_sub``
+     - ``assign o_at_end       = !before_target && run_end == (POS_W + 1)'(PAGE_POS);``
+     - ``assign o_at_end       = !before_target && run_end == (POS_W - 1)'(PAGE_POS);``
+     - ``rx_reo_window``
+     - killed
+     -
+   * - 72
+     - ``aud_rx_in_post.sv:362``
+     - ``off_by_one``
+     - ``assign frag_claims = (OUT_CW + 1)'(frag_count) + (OUT_CW + 1)'(p1_may_frag_r) +``
+     - ``assign frag_claims = (OUT_CW + 2)'(frag_count) + (OUT_CW + 1)'(p1_may_frag_r) +``
+     - ``rx_top_smoke``
+     - waived
+     - Equivalent, see section 7
+   * - 73
+     - ``aud_rx_store_free.sv:65``
+     - ``off_by_one``
+     - ``for (int port = 0; port < PORTS; port++) begin``
+     - ``for (int port = 1; port < PORTS; port++) begin``
+     - ``rx_mutants_slot_offers``
+     - killed
+     -
+   * - 74
+     - ``aud_rx_out.sv:548``
+     - ``swap_add_sub``
+     - ``chain_nxt.left = r2_r.left - 1'b1;``
+     - ``chain_nxt.left = r2_r.left + 1'b1;``
+     - ``rx_top_fragments``
+     - killed
+     -
 
 6. Directed tests
 =================
@@ -437,6 +686,50 @@ The test of ``buf_mutants`` checks that the walk-end output stays low in
 reset and in the first cycles after it, because the tracker leaves reset in
 the same cycle.
 
+The first run of the seed-18 draw, each row with its default test, killed 10
+rows of the receive engine. Eighteen survived and two did not build. Nine
+survivors sit in the fragment unit and the output unit, which
+``rx_top_traffic`` reaches only in part because it sends no fragment, and
+``rx_top_fragments`` or ``rx_top_smoke`` kills eight of them. Every killed
+row then took the cheapest test found to kill it. The entries below were
+added for rows 53, 59 and 73, which no passing test killed, and they also
+kill rows 45 and 49 at less cost than ``rx_target_timeout`` and
+``rx_reo_random``. Their list is ``dv/rx_testlist_mutants.py``.
+
+====================================  ======================  ==============
+Entry                                 File                    Rows
+====================================  ======================  ==============
+``rx_mutants_stalled_moves``          ``test_rx_mutants.py``  45, 49, 53
+``rx_mutants_expiry_behind_release``  ``test_rx_mutants.py``  59
+``rx_mutants_slot_offers``            ``test_rx_mutants.py``  73
+====================================  ======================  ==============
+
+``rx_mutants_stalled_moves`` stalls the host and sends BlockAckReqs that
+release 68 page entries, more than the release queues of the session pipeline
+and the output unit hold together, while a timeout on the TID keeps the
+sweep's checks timed. Rows 49 and 53 then push a release into a full queue,
+and row 45 sends a waiting timed check back to the tail. Assertions of the
+session pipeline report both, and under rows 49 and 53 descriptors also
+leave out of order.
+
+``rx_mutants_expiry_behind_release`` lets a defragmentation context expire
+while three windows of 1,023 held frames are read. Row 59 leaves the read
+arbiter of the output unit on fixed priority, so the discard waits behind
+every release read and leaves after the bound of the Aoudad-RX Interface
+Specification, section 7.
+
+``rx_mutants_slot_offers`` sends open fragments and held frames from one
+radio, so that both slot ports of the store take in the same cycles, and
+checks at the store's ports that each offer is back within two cycles of a
+take (Aoudad-RX Microarchitecture, section 2.3). Row 73 refills the fragment
+port first whenever both wait, which moves the session pipeline's offer to
+the third cycle. The store's own assertion fires only when an offer is
+missing for three cycles, and no port of the engine shows the delay.
+
+Row 68 is killed only by ``rx_reo_random``. Under its random traffic with
+backpressure on the outputs the pipeline does not settle, and the bench
+fails after 200,000 cycles, which is most of its run time.
+
 7. Waivers
 ==========
 
@@ -451,3 +744,18 @@ undefined in synthesis. Row 25 was proved the same way on the ring walker's
 unchanged, but an eqy run at 4 stations did not finish within 20 minutes, so
 it is waived on the argument in its row. Row 31 no longer survives, because
 the period-end valids of the TWT step are now reset.
+
+Rows 64 and 72 widen by one bit a cast in a sum that is cut to a register of
+the old width, which already holds the largest sum, so no value changes. Both
+are proved with the equivalence checker of ``tools/`` on the unit that holds
+the line (``aud_rx_in_front``, ``aud_rx_in_post``) at 16 stations, 512 slots
+and 128 pages, and no width on these lines depends on the size.
+
+Rows 56 and 66 are equivalent as well and are waived too, so the receive
+engine's share has four waivers where the campaign allows two. This is listed
+as a known issue in the README. Row 66 compares with the constant 45 at
+a width one bit larger, and the checker proves ``aud_rx_in`` equal at the
+same size. Row 56 sets ``rcv_hist1_valid_r`` in reset. That can only raise
+``rcv_fwd2_r`` in the second cycle after reset, and ``rcv_fwd2_r`` selects
+data only for a counter write after the reset sweep of ``N_CROW`` cycles.
+The checker gave no answer for it from reset within 1,800 s at 2 stations.

@@ -92,3 +92,11 @@ RX_TESTS += RX_TARGET_TESTS
 from rx_testlist_model import RX_MODEL_TESTS  # noqa: E402
 
 RX_TESTS += RX_MODEL_TESTS
+
+# ============================================================================
+# Directed tests of mutant rows
+# ============================================================================
+
+from rx_testlist_mutants import RX_MUTANT_TESTS  # noqa: E402
+
+RX_TESTS += RX_MUTANT_TESTS
