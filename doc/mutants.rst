@@ -73,6 +73,7 @@ Seed    Count  Rows            Reason
 6       1      43              Refill after row 1 left
 7       1      44              Refill after row 41 left
 18      30     45 to 74        Receive engine units
+19      2      75, 76          Refill after rows 67 and 69 left
 ======  =====  ==============  ==========================================
 
 4. Rows that left
@@ -137,6 +138,13 @@ gone. The lead-time test it changed is now one function for the two
 presented candidates and the next list's head. The draw with seed 7 refilled
 it with row 44.
 
+Rows 67 (``aud_rx_reo_queue.sv:108``, ``drop_term``) and 69
+(``aud_rx_frag.sv:94``, ``off_by_one``) of the seed-18 draw left because
+their mutants do not build. Row 67 drops the term before ``.sess``, which
+leaves a member select on a single bit. Row 69 moves ``ACT_COMPLETE`` from 5
+to 6, the value of ``ACT_CMD_DONE``. The draw with seed 19 refilled them with
+rows 75 and 76, one control and one data row like the two that left.
+
 5. Outcomes
 ===========
 
@@ -148,11 +156,7 @@ takes a few minutes of wall time on 8 jobs. The 30 rows of the receive engine
 take about three minutes on 2 jobs, most of it in ``rx_reo_random`` for row
 68 (110 s), while every other row's test runs for 2 to 18 s.
 
-Rows 67 and 69 do not build, so they are reported as invalid until they leave
-the table as section 4 describes. Row 67 drops the term before ``.sess``, which
-leaves a member select on a single bit. Row 69 moves ``ACT_COMPLETE`` from 5
-to 6, the value of ``ACT_CMD_DONE``. Rows 56 and 66 are waived as equivalent
-(section 7).
+Rows 56 and 66 are waived as equivalent (section 7).
 
 .. list-table:: Mutant outcomes
    :header-rows: 1
@@ -582,14 +586,6 @@ to 6, the value of ``ACT_CMD_DONE``. Rows 56 and 66 are waived as equivalent
      - ``rx_top_smoke``
      - waived
      - Equivalent, see section 7
-   * - 67
-     - ``aud_rx_reo_queue.sv:108``
-     - ``drop_term``
-     - ``if (rel_used_r[index] && rel_data_r[index].sess == dir_data_r[dir_head_r].sess && older(``
-     - ``if (rel_used_r[index].sess == dir_data_r[dir_head_r].sess && older(``
-     - ``rx_reo_window``
-     - invalid
-     -
    * - 68
      - ``aud_rx_reo_step.sv:655``
      - ``swap_add_sub``
@@ -597,14 +593,6 @@ to 6, the value of ``ACT_CMD_DONE``. Rows 56 and 66 are waived as equivalent
      - ``predicted = {eng_st_r.mapped[idx_of(last_blk_r+1'b1)], last_blk_r - 1'b1};``
      - ``rx_reo_random``
      - killed
-     -
-   * - 69
-     - ``aud_rx_frag.sv:94``
-     - ``off_by_one``
-     - ``ACT_COMPLETE = 3'd5,``
-     - ``ACT_COMPLETE = 3'd6,``
-     - ``rx_top_traffic``
-     - invalid
      -
    * - 70
      - ``aud_rx_reo_step.sv:170``
