@@ -156,7 +156,10 @@ takes a few minutes of wall time on 8 jobs. The 30 rows of the receive engine
 take about three minutes on 2 jobs, most of it in ``rx_reo_random`` for row
 68 (110 s), while every other row's test runs for 2 to 18 s.
 
-Rows 56 and 66 are waived as equivalent (section 7).
+Rows 56 and 66 are waived as equivalent (section 7). Row 73 follows its
+line, which moved from 65 to 64 when the free list's cache was rebuilt, with
+its text unchanged. Row 75 survived its default test ``rx_top_traffic``,
+which sends no fragment, and ``rx_top_fragments`` kills it.
 
 .. list-table:: Mutant outcomes
    :header-rows: 1
@@ -619,7 +622,7 @@ Rows 56 and 66 are waived as equivalent (section 7).
      - waived
      - Equivalent, see section 7
    * - 73
-     - ``aud_rx_store_free.sv:65``
+     - ``aud_rx_store_free.sv:64``
      - ``off_by_one``
      - ``for (int port = 0; port < PORTS; port++) begin``
      - ``for (int port = 1; port < PORTS; port++) begin``
@@ -632,6 +635,22 @@ Rows 56 and 66 are waived as equivalent (section 7).
      - ``chain_nxt.left = r2_r.left - 1'b1;``
      - ``chain_nxt.left = r2_r.left + 1'b1;``
      - ``rx_top_fragments``
+     - killed
+     -
+   * - 75
+     - ``aud_rx_in_post.sv:325``
+     - ``stuck_reset``
+     - ``lasts_sent_r <= '0;``
+     - ``lasts_sent_r <= '1;``
+     - ``rx_top_fragments``
+     - killed
+     -
+   * - 76
+     - ``aud_rx_reo_step.sv:310``
+     - ``off_by_one``
+     - ``assign mapped_after = st_in.mapped & ~((released_any && empty) ? (MAP_ENT'(1) << pg_idx) : '0);``
+     - ``assign mapped_after = st_in.mapped & ~((released_any && empty) ? (MAP_ENT'(2) << pg_idx) : '0);``
+     - ``rx_reo_window``
      - killed
      -
 
