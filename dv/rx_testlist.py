@@ -100,3 +100,11 @@ RX_TESTS += RX_MODEL_TESTS
 from rx_testlist_mutants import RX_MUTANT_TESTS  # noqa: E402
 
 RX_TESTS += RX_MUTANT_TESTS
+
+# ============================================================================
+# Reduced sizes
+# ============================================================================
+
+from rx_testlist_small import RX_SMALL_TESTS  # noqa: E402
+
+RX_TESTS += RX_SMALL_TESTS

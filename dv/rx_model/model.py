@@ -6,10 +6,10 @@ from collections import Counter, deque
 from dataclasses import dataclass, field
 
 from rx_tb import regs
-from .records import (ANS_NO_CONTEXT, ANS_OK, BAR, CNT_MOD, DEFRAG_CONTEXTS, DEFRAG_ERROR,
-                      DELIVERED, DUPLICATE, FLUSHED, HALF, INVALID, LEN_MAX, MPDU, N_RADIO, N_TID,
-                      NO_SPACE, OLD, PAGE_SNS, PAGES, RESERVE_MAX, SB_CONTEXTS, SLOTS, TIME_MOD,
-                      WIN_SIZE, Delivery, RxRecord, answer_beats, sn_add, sn_dist)
+from .records import (ANS_NO_CONTEXT, ANS_OK, BAR, CNT_MOD, DEFRAG_ERROR, DELIVERED, DUPLICATE,
+                      FLUSHED, FULL_SIZES, HALF, INVALID, LEN_MAX, MPDU, N_RADIO, N_TID, NO_SPACE,
+                      OLD, PAGE_SNS, RESERVE_MAX, TIME_MOD, WIN_SIZE, Delivery, RxRecord,
+                      answer_beats, sn_add, sn_dist)
 
 # ============================================================================
 # Timing allowances
@@ -164,8 +164,9 @@ class Board:
 
 
 class Model:
-    def __init__(self, log, stalled=None):
+    def __init__(self, log, stalled=None, sizes=FULL_SIZES):
         self.log = log
+        self.sizes = sizes
         self.stalled = stalled or (lambda first, last: False)
         self.seq = 0
         self.reset(0)
@@ -365,10 +366,10 @@ class Model:
             return None if low <= value <= high else f"expected {low} to {high}"
         if address == regs.SLOTS_PEAK:
             low = self.slots_range(cycle)[0]
-            return None if low <= value <= SLOTS else f"expected at least {low}"
+            return None if low <= value <= self.sizes.slots else f"expected at least {low}"
         if address == regs.PAGES_PEAK:
             low = self.pages_range()[0]
-            return None if low <= value <= PAGES else f"expected at least {low}"
+            return None if low <= value <= self.sizes.pages else f"expected at least {low}"
         if address in regs.CNT_ADDRESSES:
             return self.counter_problem(regs.CNT_ADDRESSES.index(address), value)
         return None
@@ -477,8 +478,8 @@ class Model:
 
     def free_counts(self, cycle):
         """Fewest slots and pages that can be free."""
-        return (SLOTS - self.slots_range(cycle)[1],
-                PAGES - self.pages_upper - len(self.tentatives))
+        return (self.sizes.slots - self.slots_range(cycle)[1],
+                self.sizes.pages - self.pages_upper - len(self.tentatives))
 
     def reservation(self, cycle):
         """True when the reservation must be given, None when it may be refused."""
@@ -833,11 +834,11 @@ class Model:
         if rec.fn == 0:
             if ctx is not None:
                 self.discard(ctx, DEFRAG_ERROR, cycle)
-            elif len(self.contexts) >= DEFRAG_CONTEXTS:
+            elif len(self.contexts) >= self.sizes.defrag_contexts:
                 for other in list(self.contexts.values()):
                     if self.expiry_state(other, cycle) == "expired":
                         self.discard(other, DEFRAG_ERROR, cycle, expired=True)
-            if len(self.contexts) >= DEFRAG_CONTEXTS:
+            if len(self.contexts) >= self.sizes.defrag_contexts:
                 self.discard_alone(part, cycle)
                 return
             self.contexts[key] = Context(key, rec.sn, 0, [part], cycle)
@@ -954,7 +955,7 @@ class Model:
             if not certain:
                 raise RaceError(f"undecided reservation of a frame of session"
                                 f" {agr.sta}/{agr.tid} without a scoreboard context")
-            if len(board.contexts) >= SB_CONTEXTS:
+            if len(board.contexts) >= self.sizes.sb_contexts:
                 victim = self.victim(board, radio, cycle)
                 del board.contexts[victim]
                 board.evicted[victim] = cycle

@@ -34,6 +34,18 @@ STATUS_NAME = ["DELIVERED", "DUPLICATE", "OLD", "NO_SPACE", "DEFRAG_ERROR", "FLU
 ANS_OK, ANS_NO_CONTEXT = 0, 1
 
 
+@dataclass(frozen=True)
+class Sizes:
+    """Sizes that a define of the package can reduce, full by default."""
+    slots:           int = SLOTS
+    pages:           int = PAGES
+    sb_contexts:     int = SB_CONTEXTS
+    defrag_contexts: int = DEFRAG_CONTEXTS
+
+
+FULL_SIZES = Sizes()
+
+
 def bits(word, low, width):
     return (word >> low) & ((1 << width) - 1)
 

@@ -15,8 +15,8 @@ from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamMonitor, AxiStr
     AxiStreamSource
 
 from rx_model.model import RADIO_SKEW, Model, ModelError
-from rx_model.records import (BAR, MPDU, N_RADIO, STATUS_NAME, Answer, AnswerHeader, Query,
-                              RxRecord, answer_beats)
+from rx_model.records import (BAR, FULL_SIZES, MPDU, N_RADIO, STATUS_NAME, Answer, AnswerHeader,
+                              Query, RxRecord, answer_beats)
 
 from . import regs
 
@@ -67,12 +67,12 @@ class PendingSend:
 
 
 class RxEnv:
-    def __init__(self, dut, seed=None, watchdog_cycles=200000):
+    def __init__(self, dut, seed=None, watchdog_cycles=200000, sizes=FULL_SIZES):
         self.dut = dut
         seed = int(os.environ.get("COCOTB_RANDOM_SEED", "1")) if seed is None else seed
         self.rng = random.Random(seed)
         self.log = logging.getLogger("cocotb.rx")
-        self.model = Model(self.log, stalled=self.stalled)
+        self.model = Model(self.log, stalled=self.stalled, sizes=sizes)
         self.watchdog_cycles = watchdog_cycles
         self.built = False
         self.release_cycle = 0
