@@ -387,16 +387,17 @@ pipeline over the session state RAM, which takes one operation per cycle and
 forwards the state between back-to-back operations of a session. An
 operation whose work spans several page blocks (a window move, a run that
 leaves its block, a BlockAckReq, a timeout skip, a delete or the search for
-the next held frame) keeps the decide stage and runs its block steps there.
-The operations behind it are then cancelled and read again once it is done,
-so they see its result without a longer forwarding window.
+the next held frame) is handed to a step engine at the decide stage, and its
+session is locked until the engine is done. The engine steps in the cycles
+that no other operation needs, and the operations of other sessions that
+finish in one cycle are decided between its steps.
 
 5.1 Operations
 --------------
 
 Every operation is placed in an 8-entry operation buffer before it is
-issued. The buffer keeps an operation from its issue until it leaves the
-decide stage, so that a cancelled operation can be issued again. The
+issued. The buffer keeps an operation from its issue until it is decided or
+handed to the engine, so that a cancelled operation can be issued again. The
 operations are listed below.
 
 .. list-table:: Operations
@@ -436,9 +437,12 @@ operations are listed below.
 
 The arbiter grants one source per cycle while the buffer has two free
 entries, so that the follow-up of the operation leaving the decide stage
-always finds room. A due sweep check goes first, then records and groups in
-turn. A station delete stays at the head of ``i_rec`` for eight cycles and
-puts one delete per TID into the buffer, with no group between them.
+always finds room. The operations in the engine and queued for it count as
+entries, because their follow-ups come when they are done. A parked find
+(section 5.6) goes first while the engine is idle, then a due sweep check,
+then records and groups in turn. A station delete stays at the head of
+``i_rec`` for eight cycles and puts one delete per TID into the buffer, with
+no group between them.
 
 5.2 Stages
 ----------
@@ -569,7 +573,8 @@ run reached it.
 
 A hold waits when the store has no slot or page on offer, and an operation
 that can push a delivery entry waits while a delivery queue has no room. A
-wait keeps the decide stage and reads the frame's page again, like a step.
+waiting operation is handed to the engine, which reads the frame's page again
+and retries the decision when it arrives.
 Find, time and add operations never wait for room, because they push no
 delivery entry and a time operation's arrival time is read only once.
 
@@ -604,8 +609,51 @@ target, then the mapped blocks that a run would fill into, or the blocks a
 search covers). A step whose block arrives as predicted takes one cycle. A
 step that needs another block, such as the moved frame's own block, reads it
 and waits three cycles. A read of a page that a step changed after the read
-was issued is corrected by the forwarding of 5.4. The step figures are
-listed below.
+was issued is corrected by the forwarding of 5.4.
+
+The engine shares the page read port and the decide stage with the
+operations of the pipeline. It reads only in a cycle with no operation at C,
+so its step and an operation never reach the decide stage together. After
+``ENG_WAIT`` (4) cycles in which an operation at C refused its read, issue
+pauses for one cycle. While every cycle brings an operation, the engine
+therefore reads one block in every 6 cycles and issue loses one cycle in 6.
+An idle pipeline leaves every cycle to the engine.
+
+An operation that reaches the decide stage while the engine works is
+handled as listed below, in order of precedence. A locked session is the
+engine's or that of the queued operation.
+
+.. list-table:: Operations beside the engine
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Operation
+     - Outcome
+   * - Another session, decided in one cycle, not an add or delete
+     - Decided at once
+   * - Find, while the find FIFO has room
+     - Parked in the 8-entry find FIFO and issued again when the engine is
+       idle
+   * - Time operation of a locked session
+     - Put back at the tail of the buffer
+   * - Check of a locked session
+     - Pushed back to the sweep FIFO
+   * - Another session, no operation queued
+     - Queued with its state, session locked
+   * - Any other
+     - Cancelled with every operation behind it, issue stopped until the
+       engine is done
+
+Finds, time operations and checks may change places with the frames of their
+session, because a find searches from the start it reads, a time operation
+is ignored once its frame has changed, and a check only decides on the state
+it reads. Adds and deletes never pass the engine, so that a command ends
+after the deletes before it. When the engine is done, the queued operation
+starts like a wait. Its page is read, and its first decision is taken when
+the page arrives, on the state kept at queuing. No other operation can
+change that state, because the session is locked.
+
+The step figures are listed below.
 
 .. list-table:: Step figures
    :header-rows: 1
@@ -617,6 +665,8 @@ listed below.
      - 1
    * - Cycles per block step after a restart of the reads
      - 3
+   * - Cycles per block step while every cycle brings an operation
+     - 6
    * - Blocks visited by one move
      - 17 at most
    * - Cycles from the engine's last step to the next operation's decision
@@ -694,22 +744,27 @@ ready in every cycle.
      - ``rx_reo_commands``
    * - Frame at its window start while another session's frame moves a
        window of 1,024 across 17 blocks, handshake to ``o_dir_valid``
-     - 41 cycles
+     - 9 cycles
      - ``rx_reo_window``
    * - Frame after the window that moves it by one and releases nothing
      - 9 cycles
      - ``rx_reo_random``
 
 The unit synthesized alone at full size and the slow corner, at medium
-effort, has 47,469 cells and 9,096 registers and meets the 2,083 ps clock by
-an estimated 44 ps. Its latest path runs in the decide stage, from the
-engine's busy flag to the block that its next step needs.
+effort, has 49,633 cells and 9,698 registers and meets the 2,083 ps clock by
+an estimated 39 ps. Its latest path runs from the engine's last block read to
+the page read address, through the choice of the next block to read.
 
 A check of a TID with a timeout takes one pipeline slot, so while sessions
 of such TIDs hold frames the sweep takes up to one cycle in four from the
-records. While the engine works for one session, the operations of every
-other session wait, so a long move of one session delays the in-order
-frames of the others by about one cycle per block visited.
+records. A long move of one session takes at most one issue cycle in 6 from
+the others, so their in-order frames wait about one cycle more for every 6
+cycles spent in the buffer. They wait for the whole move only behind an
+operation that is cancelled, which is an operation of a locked session, a
+command, or a third operation that needs the engine. In the receive
+engine's latency target, with host ready and other sessions releasing and
+moving windows of 1,024, in-order MPDUs left at most 22 cycles after their
+input handshake.
 
 5.11 Checks
 -----------
@@ -721,7 +776,14 @@ never moves back, that a move's target is after the start, that a page read
 missed by no forwarding is the one mapped, that the moved frame lands in the
 window, that the buffer, queues and sweep FIFO never overflow, that a flush
 or retire names an issued operation, and that the two delivery queue heads
-never wait for each other.
+never wait for each other. Beside the engine they check that no operation of
+a locked session is decided, that an engine step and an operation never
+meet at the decide stage, that an operation decided beside the engine ends
+in its cycle and is not a command, that each operation at the decide stage
+has exactly one outcome, that nothing reaches the decide stage while issue
+is stopped, that the queued operation belongs to another session, that the
+engine never reads beside an operation at C, and that the find FIFO never
+overflows.
 
 6. Delivery
 ===========

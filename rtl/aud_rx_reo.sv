@@ -82,6 +82,12 @@ module aud_rx_reo
   logic               retire;
   logic               flush;
   logic               hold;
+  logic               engine;
+  logic               queued;
+  logic               park;
+  logic  [SESS_W-1:0] park_sess;
+  logic               park_room;
+  logic               c_busy;
   logic               issue_valid;
   op_t                issue_op;
   hist_t              wr;
@@ -131,6 +137,11 @@ module aud_rx_reo
       .i_retire      (retire),
       .i_flush       (flush),
       .i_hold        (hold),
+      .i_engine      (engine),
+      .i_queued      (queued),
+      .i_park        (park),
+      .i_park_sess   (park_sess),
+      .o_park_room   (park_room),
       .o_issue_valid (issue_valid),
       .o_issue_op    (issue_op)
   );
@@ -168,6 +179,7 @@ module aud_rx_reo
       .i_time_rd_data(i_time_rd_data),
       .o_page_rd_en  (page_rd_en),
       .o_page_rd_page(page_rd_page),
+      .o_c_busy      (c_busy),
       .o_e_valid     (e_valid),
       .o_e_op        (e_op),
       .o_e_st        (e_st),
@@ -192,6 +204,7 @@ module aud_rx_reo
       .i_now            (i_now),
       .i_timeout        (i_timeout),
       .i_e_valid        (e_valid),
+      .i_c_busy         (c_busy),
       .i_e_op           (e_op),
       .i_e_st           (e_st),
       .i_e_rd_idx       (e_rd_idx),
@@ -213,6 +226,11 @@ module aud_rx_reo
       .o_retire         (retire),
       .o_flush          (flush),
       .o_hold           (hold),
+      .o_engine         (engine),
+      .o_queued         (queued),
+      .i_park_room      (park_room),
+      .o_park           (park),
+      .o_park_sess      (park_sess),
       .o_eng_rd_en      (eng_rd_en),
       .o_eng_rd_page    (eng_rd_page),
       .o_wr             (wr),

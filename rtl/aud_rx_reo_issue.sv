@@ -30,6 +30,13 @@ module aud_rx_reo_issue
     input logic i_retire,
     input logic i_flush,
     input logic i_hold,
+    input logic i_engine,
+    input logic i_queued,
+
+    // Finds parked until the engine is free
+    input  logic              i_park,
+    input  logic [SESS_W-1:0] i_park_sess,
+    output logic              o_park_room,
 
     // Issue to the read stage
     output logic o_issue_valid,
@@ -44,6 +51,7 @@ module aud_rx_reo_issue
   logic                       grant_rec;
   logic                       grant_grp;
   logic                       grant_check;
+  logic                       grant_park;
   logic                       prefer_grp_r;
   logic [$clog2(CHECK_GAP):0] check_wait_r;
   logic                       check_due;
@@ -53,24 +61,72 @@ module aud_rx_reo_issue
   op_t                        rec_op;
   op_t                        grp_op;
   op_t                        check_op;
+  op_t                        park_op;
   op_t                        push_op;
   logic                       push;
 
   logic [          OPBUF_W:0] count_r;
 
   // An entry stays free for the follow-up of the operation that retires
-  // this cycle, because the write stage pushes it one cycle later.
-  assign room = i_init_done && (count_r < (OPBUF_W + 1)'(OPBUF_DEPTH - 1));
+  // this cycle, because the write stage pushes it one cycle later. The
+  // operations in the engine and queued for it have left the buffer but
+  // still count, because their follow-ups come when they are done.
+  assign room = i_init_done
+              && (count_r + (OPBUF_W + 1)'(i_engine) + (OPBUF_W + 1)'(i_queued))
+                 < (OPBUF_W + 1)'(OPBUF_DEPTH - 1);
   assign check_due = i_check_valid && i_check_timed && (check_wait_r >= ($clog2(
       CHECK_GAP
   ) + 1)'(CHECK_GAP - 1));
+
+  // ==========================================================================
+  // Parked finds
+  // ==========================================================================
+
+  logic [SESS_W-1:0] park_r       [PARK_DEPTH];
+  logic [PARK_W-1:0] park_head_r;
+  logic [PARK_W-1:0] park_tail_r;
+  logic [  PARK_W:0] park_count_r;
+
+  // The decide stage parks a find one cycle after it checks for room
+  assign o_park_room = (park_count_r + (PARK_W + 1)'(i_park)) < (PARK_W + 1)'(PARK_DEPTH);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      park_head_r  <= '0;
+      park_tail_r  <= '0;
+      park_count_r <= '0;
+    end else begin
+      park_head_r  <= park_head_r + PARK_W'(grant_park);
+      park_tail_r  <= park_tail_r + PARK_W'(i_park);
+      park_count_r <= park_count_r + (PARK_W + 1)'(i_park) - (PARK_W + 1)'(grant_park);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_park) begin
+      park_r[park_tail_r] <= i_park_sess;
+    end
+  end
+
+  always_comb begin
+    park_op      = '0;
+    park_op.kind = OP_FIND;
+    park_op.sess = park_r[park_head_r];
+  end
+
+  // ==========================================================================
+  // Grants
+  // ==========================================================================
 
   always_comb begin
     grant_rec   = 1'b0;
     grant_grp   = 1'b0;
     grant_check = 1'b0;
+    grant_park  = 1'b0;
     if (room) begin
-      if (check_due) begin
+      if (park_count_r != '0 && !i_engine) begin
+        grant_park = 1'b1;
+      end else if (check_due) begin
         grant_check = 1'b1;
       end else if (i_rec_valid && (!i_grp_valid || !prefer_grp_r || sta_tid_r != '0)) begin
         grant_rec = 1'b1;
@@ -170,16 +226,16 @@ module aud_rx_reo_issue
     check_op.sess = i_check_sess;
   end
 
-  assign push    = grant_rec || grant_grp || grant_check;
-  assign push_op = grant_check ? check_op : (grant_grp ? grp_op : rec_op);
+  assign push    = grant_rec || grant_grp || grant_check || grant_park;
+  assign push_op = grant_park ? park_op : (grant_check ? check_op : (grant_grp ? grp_op : rec_op));
 
   // ==========================================================================
   // Operation buffer
   // ==========================================================================
 
-  // The head is the operation at the decide stage. Entries from the head up
-  // to issued have been issued, and a flush sends issued back to one so that
-  // the operations behind the head read their state again.
+  // The head is the oldest operation not yet decided. Entries from the head
+  // up to issued have been issued, and a flush cancels all of them so that
+  // they read their state again when issue resumes.
   op_t                entry_r     [OPBUF_DEPTH];
   logic [OPBUF_W-1:0] head_r;
   logic [OPBUF_W-1:0] tail_r;
@@ -199,7 +255,7 @@ module aud_rx_reo_issue
                - (OPBUF_W + 1)'(i_retire);
     issued_nxt = issued_r + (OPBUF_W + 1)'(issue) - (OPBUF_W + 1)'(i_retire);
     if (i_flush) begin
-      issued_nxt = (OPBUF_W + 1)'(1);
+      issued_nxt = '0;
     end
   end
 
@@ -268,9 +324,15 @@ module aud_rx_reo_issue
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_flush || (issued_r != '0 && !i_retire))
   else $error("aud_rx_reo_issue: flush without an operation at the decide stage");
 
+  a_park_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      park_count_r <= (PARK_W + 1)'(PARK_DEPTH)
+      && !(i_park && park_count_r == (PARK_W + 1)'(PARK_DEPTH)))
+  else $error("aud_rx_reo_issue: parked find overflow");
+
   a_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {grant_rec, grant_grp, grant_check}
+      {grant_rec, grant_grp, grant_check, grant_park}
   ))
   else $error("aud_rx_reo_issue: two sources granted");
 `endif

@@ -35,6 +35,7 @@ module aud_rx_reo_read
     output logic [PAGE_W-1:0] o_page_rd_page,
 
     // Decide stage operation
+    output logic               o_c_busy,
     output logic               o_e_valid,
     output op_t                o_e_op,
     output sess_t              o_e_st,
@@ -154,7 +155,7 @@ module aud_rx_reo_read
   end
 
   // Frames and groups read their page here. Every other page read is the
-  // engine's, which runs only while the stages behind it are empty.
+  // engine's, which reads only in a cycle with no operation at C.
   assign c_rd_idx = idx_of(blk_of(c_op_r.desc.seq));
   assign c_rd           = c_valid_r && (c_op_r.kind == OP_MPDU || c_op_r.kind == OP_GRP)
                         && c_st.mapped[c_rd_idx];
@@ -185,6 +186,7 @@ module aud_rx_reo_read
     e_time_r      <= d_time_r;
   end
 
+  assign o_c_busy      = c_valid_r;
   assign o_e_valid     = e_valid_r;
   assign o_e_op        = e_op_r;
   assign o_e_st        = e_st_r;

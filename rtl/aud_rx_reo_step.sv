@@ -14,6 +14,7 @@ module aud_rx_reo_step
 
     // Operation from the read stages
     input logic               i_e_valid,
+    input logic               i_c_busy,
     input op_t                i_e_op,
     input sess_t              i_e_st,
     input logic  [MAPI_W-1:0] i_e_rd_idx,
@@ -43,6 +44,13 @@ module aud_rx_reo_step
     output logic o_retire,
     output logic o_flush,
     output logic o_hold,
+    output logic o_engine,
+    output logic o_queued,
+
+    // Finds parked until the engine is free
+    input  logic              i_park_room,
+    output logic              o_park,
+    output logic [SESS_W-1:0] o_park_sess,
 
     // Engine page reads
     output logic              o_eng_rd_en,
@@ -114,6 +122,11 @@ module aud_rx_reo_step
   logic   [   BLK_W-1:0]             rd_blk_r     [2];
   logic   [  PAGE_W-1:0]             rd_page_r    [2];
   logic                              rd_mapped_r  [2];
+  logic                              stall_r;
+  logic   [$clog2(ENG_WAIT):0]       refused_r;
+  logic                              next_r;
+  op_t                               next_op_r;
+  sess_t                             next_st_r;
 
   hist_t                             wr_r;
   hist_t                             hist1_r;
@@ -123,6 +136,8 @@ module aud_rx_reo_step
   // Inputs of this cycle
   // ==========================================================================
 
+  logic                              pipe;
+  logic                              eng_ctx;
   logic                              first;
   logic                              arrive;
   logic                              redo;
@@ -139,23 +154,27 @@ module aud_rx_reo_step
   logic   [  PAGE_W-1:0]             page_now;
   logic   [PAGE_POS-1:0]             mask_now;
 
-  assign arrive = rd_pipe_r[1] && need_r && rd_blk_r[1] == need_blk_r;
-  assign first  = i_e_valid && !busy_r;
-  assign redo   = busy_r && arrive && phase_r == PH_WAIT;
-  assign engine = busy_r && arrive && phase_r != PH_WAIT;
-  assign op     = busy_r ? eng_op_r : i_e_op;
+  // The engine reads a page only in a cycle with no operation at C, so an
+  // operation at the decide stage and an engine step never meet.
+  assign pipe    = i_e_valid;
+  assign eng_ctx = busy_r && !i_e_valid;
+  assign arrive  = rd_pipe_r[1] && need_r && rd_blk_r[1] == need_blk_r;
+  assign first   = pipe;
+  assign redo    = eng_ctx && arrive && phase_r == PH_WAIT;
+  assign engine  = eng_ctx && arrive && phase_r != PH_WAIT;
+  assign op      = eng_ctx ? eng_op_r : i_e_op;
 
   always_comb begin
-    st_in = busy_r ? eng_st_r : i_e_st;
-    if (!busy_r && wr_r.valid && wr_r.sess == i_e_op.sess) begin
+    st_in = eng_ctx ? eng_st_r : i_e_st;
+    if (!eng_ctx && wr_r.valid && wr_r.sess == i_e_op.sess) begin
       st_in = wr_r.st;
     end
   end
 
   // Page data, forwarded from the writes the read missed, oldest first
-  assign pg_idx       = busy_r ? idx_of(rd_blk_r[1]) : i_e_rd_idx;
-  assign pg_rd_page   = busy_r ? rd_page_r[1] : i_e_rd_page;
-  assign pg_rd_mapped = busy_r ? rd_mapped_r[1] : i_e_rd_mapped;
+  assign pg_idx       = eng_ctx ? idx_of(rd_blk_r[1]) : i_e_rd_idx;
+  assign pg_rd_page   = eng_ctx ? rd_page_r[1] : i_e_rd_page;
+  assign pg_rd_mapped = eng_ctx ? rd_mapped_r[1] : i_e_rd_mapped;
 
   // The page forwarding reads the page write of each entry, not its state
   /* verilator lint_off UNUSEDSIGNAL */
@@ -279,7 +298,7 @@ module aud_rx_reo_step
   // Decide
   // ==========================================================================
 
-  logic                 act;
+  logic                 decide;
   logic                 done;
   logic                 wait_now;
   sess_t                st;
@@ -321,15 +340,15 @@ module aud_rx_reo_step
 
   always_comb begin
     st            = st_in;
-    find          = busy_r ? find_r : 1'b0;
-    act           = 1'b0;
+    find          = eng_ctx ? find_r : 1'b0;
+    decide        = 1'b0;
     done          = 1'b0;
     wait_now      = 1'b0;
     read_req      = 1'b0;
     read_blk      = '0;
     phase_nxt     = phase_r;
     target_nxt    = target_r;
-    dir_done_nxt  = busy_r ? dir_done_r : 1'b0;
+    dir_done_nxt  = eng_ctx ? dir_done_r : 1'b0;
     dir_push      = 1'b0;
     dir           = '0;
     rel_push      = 1'b0;
@@ -344,7 +363,7 @@ module aud_rx_reo_step
     released_step = 1'b0;
     move_first    = '0;
     to_target     = 1'b0;
-    final_nxt     = busy_r ? final_r : 1'b0;
+    final_nxt     = eng_ctx ? final_r : 1'b0;
 
     dir.desc      = op.desc;
     dir.sess      = op.sess;
@@ -359,7 +378,7 @@ module aud_rx_reo_step
     if ((first || redo) && !room) begin
       wait_now = 1'b1;
     end else if (first || redo) begin
-      act = 1'b1;
+      decide = 1'b1;
       case (op.kind)
         OP_MPDU, OP_GRP: begin
           if (plain) begin
@@ -402,7 +421,7 @@ module aud_rx_reo_step
               dir.status = ST_NO_SPACE;
               done       = 1'b1;
             end else if (!can_hold) begin
-              act      = 1'b0;
+              decide   = 1'b0;
               wait_now = 1'b1;
             end else begin
               slot_take = op.kind == OP_MPDU;
@@ -490,8 +509,9 @@ module aud_rx_reo_step
         end
       endcase
 
-      // A move goes to its first block, or straight to the target
-      if (phase_nxt == PH_MOVE && !done && !read_req) begin
+      // A move goes to its first block, or straight to the target. A wait
+      // leaves phase_nxt at the last operation's phase, so it is excluded.
+      if (phase_nxt == PH_MOVE && !done && !read_req && !wait_now) begin
         if (move_first[BLK_W]) begin
           read_req = 1'b1;
           read_blk = move_first[BLK_W-1:0];
@@ -515,7 +535,7 @@ module aud_rx_reo_step
       read_req = 1'b1;
       read_blk = rd_blk_r[1];
     end else if (engine) begin
-      act = 1'b1;
+      decide = 1'b1;
       if (phase_r == PH_FIND) begin
         if (find_hit) begin
           st.first        = FIRST_PENDING;
@@ -612,17 +632,61 @@ module aud_rx_reo_step
     end
   end
 
-  assign o_retire    = done && (first || busy_r);
-  assign o_flush     = first && !done;
-  assign o_hold      = busy_r;
+  // ==========================================================================
+  // Operations beside the engine
+  // ==========================================================================
+
+  // While the engine works, an operation of another session that ends in
+  // its first cycle is decided at once. Finds, time operations and checks
+  // that cannot go are set aside, because they do not depend on the order
+  // of their session's frames. Adds and deletes never pass the engine, so
+  // that a command ends after the deletes before it.
+  logic locked;
+  logic single;
+  logic go;
+  logic start;
+  logic requeue;
+  logic park;
+  logic recheck;
+  logic queue;
+  logic defer;
+  logic act;
+  logic fin;
+  logic eng_done;
+  logic eng_upd;
+
+  assign locked   = busy_r && (i_e_op.sess == eng_op_r.sess
+                             || (next_r && i_e_op.sess == next_op_r.sess));
+  assign single   = done && i_e_op.kind != OP_ADD && i_e_op.kind != OP_DEL;
+  assign go       = eng_ctx || (pipe && (!busy_r || (!locked && single)));
+  assign start    = pipe && !busy_r && !done;
+  assign park     = pipe && busy_r && !go && i_e_op.kind == OP_FIND && i_park_room;
+  assign requeue  = pipe && busy_r && !go && i_e_op.kind == OP_TIME;
+  assign recheck  = pipe && busy_r && !go && i_e_op.kind == OP_CHECK && locked;
+  assign queue    = pipe && busy_r && !go && !park && !requeue && !recheck && !locked && !next_r
+                  && i_e_op.kind != OP_FIND;
+  assign defer    = pipe && busy_r && !go && !park && !requeue && !recheck && !queue;
+  assign act      = decide && go;
+  assign fin      = done && go;
+  assign eng_done = eng_ctx && done;
+  assign eng_upd  = start || eng_ctx;
+
+  // An operation that starts the engine leaves the buffer, and the engine
+  // keeps its entry counted until it is done
+  assign o_retire = pipe && !defer;
+  assign o_flush  = defer;
+  assign o_hold   = stall_r
+                  || (busy_r && refused_r == ($clog2(ENG_WAIT) + 1)'(ENG_WAIT - 1));
+  assign o_engine = busy_r;
+  assign o_queued = next_r;
 
   // Reservations go back at the write stage, one cycle after the decision
   // that disposes of the record. A slot or page taken by that decision is
   // counted both as taken and as reserved for that cycle, which only delays
   // a reservation. Releasing in the cycle of the take would put the whole
   // decision on the path to the input unit's counters.
-  assign o_slot_take = slot_take;
-  assign o_page_take = page_take;
+  assign o_slot_take = slot_take && act;
+  assign o_page_take = page_take && act;
 
   // ==========================================================================
   // Page read stream
@@ -632,11 +696,14 @@ module aud_rx_reo_step
   // next mapped block toward the target, then the mapped blocks that a run
   // would continue into, or the blocks a search covers. A step that finds
   // its block already read takes one cycle. When it needs another block,
-  // that block is read first and the stream goes on from there.
+  // that block is read first and the stream goes on from there. A read
+  // waits for a cycle with no operation at C. After ENG_WAIT refused
+  // cycles, issue pauses for one cycle to leave C empty for the engine.
   logic [BLK_W-1:0] start_blk;
   logic             need_flight;
   logic             issue_need;
   logic [  BLK_W:0] predicted;
+  logic             want;
   logic             issue;
   logic [BLK_W-1:0] issue_blk;
 
@@ -661,7 +728,8 @@ module aud_rx_reo_step
     endcase
   end
 
-  assign issue         = busy_r && (issue_need || predicted[BLK_W]);
+  assign want          = busy_r && (issue_need || predicted[BLK_W]);
+  assign issue         = want && !i_c_busy;
   assign issue_blk     = issue_need ? need_blk_r : predicted[BLK_W-1:0];
 
   assign o_eng_rd_en   = issue && eng_st_r.mapped[idx_of(issue_blk)];
@@ -680,11 +748,27 @@ module aud_rx_reo_step
       find_r     <= 1'b0;
       need_r     <= 1'b0;
       rd_pipe_r  <= '0;
+      stall_r    <= 1'b0;
+      refused_r  <= '0;
+      next_r     <= 1'b0;
     end else begin
-      busy_r    <= (first || busy_r) && !done;
-      need_r    <= read_req || (need_r && !arrive && !done);
+      busy_r    <= start || (busy_r && !(eng_done && !next_r));
+      need_r    <= (read_req && eng_upd) || (need_r && !arrive && !eng_done)
+                 || (eng_done && next_r);
       rd_pipe_r <= {rd_pipe_r[0], issue};
-      if (first || busy_r) begin
+      stall_r   <= (stall_r || defer) && !eng_done;
+      if (!(want && i_c_busy)) begin
+        refused_r <= '0;
+      end else if (refused_r != ($clog2(ENG_WAIT) + 1)'(ENG_WAIT)) begin
+        refused_r <= refused_r + 1'b1;
+      end
+      next_r    <= (next_r || queue) && !eng_done;
+      if (eng_done && next_r) begin
+        find_r     <= 1'b0;
+        dir_done_r <= 1'b0;
+        final_r    <= 1'b0;
+        phase_r    <= PH_WAIT;
+      end else if (eng_upd) begin
         find_r     <= find;
         dir_done_r <= dir_done_nxt;
         final_r    <= final_nxt;
@@ -694,14 +778,26 @@ module aud_rx_reo_step
   end
 
   always_ff @(posedge i_clk) begin
-    if (first) begin
-      eng_op_r <= i_e_op;
+    // The queued operation starts like a retry after a wait: its page is
+    // read and its first decision is taken on arrival
+    if (queue) begin
+      next_op_r <= i_e_op;
+      next_st_r <= st_in;
     end
-    if (first || busy_r) begin
+    if (start) begin
+      eng_op_r <= i_e_op;
+    end else if (eng_done && next_r) begin
+      eng_op_r <= next_op_r;
+    end
+    if (eng_done && next_r) begin
+      eng_st_r <= next_st_r;
+    end else if (eng_upd) begin
       eng_st_r <= st;
       target_r <= target_nxt;
     end
-    if (read_req) begin
+    if (eng_done && next_r) begin
+      need_blk_r <= blk_of(next_op_r.desc.seq);
+    end else if (read_req && eng_upd) begin
       need_blk_r <= read_blk;
     end
     if (issue) begin
@@ -749,6 +845,7 @@ module aud_rx_reo_step
   logic               f_follow_r;
   op_t                f_follow_data_r;
   logic               f_sweep_r;
+  logic               f_park_r;
   logic               f_cmd_done_r;
   logic               f_slot_rel_r;
   logic               f_page_rel_r;
@@ -763,6 +860,7 @@ module aud_rx_reo_step
       f_dir_r       <= 1'b0;
       f_rel_r       <= 1'b0;
       f_follow_r    <= 1'b0;
+      f_park_r      <= 1'b0;
       f_sweep_r     <= 1'b0;
       f_cmd_done_r  <= 1'b0;
       f_slot_rel_r  <= 1'b0;
@@ -775,11 +873,12 @@ module aud_rx_reo_step
       f_free_r     <= act && free_page;
       f_dir_r      <= act && dir_push;
       f_rel_r      <= act && rel_push;
-      f_follow_r   <= act && follow_push;
-      f_sweep_r    <= act && sweep_push;
+      f_follow_r   <= (act && follow_push) || requeue;
+      f_park_r     <= park;
+      f_sweep_r    <= (act && sweep_push) || recheck;
       f_cmd_done_r <= act && cmd_done;
-      f_slot_rel_r <= done && op.resv && op.kind == OP_MPDU;
-      f_page_rel_r <= done && op.resv && is_frame;
+      f_slot_rel_r <= fin && op.resv && op.kind == OP_MPDU;
+      f_page_rel_r <= fin && op.resv && is_frame;
     end
   end
 
@@ -794,7 +893,7 @@ module aud_rx_reo_step
     f_rel_data_r.expect_sn <= last_in;
     f_rel_data_r.mask      <= released;
     f_rel_data_r.slots     <= slots_fwd;
-    f_follow_data_r        <= follow;
+    f_follow_data_r        <= requeue ? i_e_op : follow;
   end
 
   assign o_wr              = wr_r;
@@ -813,6 +912,8 @@ module aud_rx_reo_step
   assign o_follow_valid    = f_follow_r;
   assign o_follow          = f_follow_data_r;
   assign o_sweep_push      = f_sweep_r;
+  assign o_park            = f_park_r;
+  assign o_park_sess       = wr_r.sess;
   assign o_sweep_sess      = wr_r.sess;
   assign o_cmd_done        = f_cmd_done_r;
   assign o_slot_resv_rel   = f_slot_rel_r;
@@ -860,7 +961,7 @@ module aud_rx_reo_step
   // A page read that missed a change of the map must be covered by forwarding
   a_page_fresh :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (first && is_frame && st_in.agr || engine || redo) && mapped_now && !fwd_hit
+      (first && go && is_frame && st_in.agr || engine || redo) && mapped_now && !fwd_hit
       |-> pg_rd_mapped && pg_rd_page == page_now)
   else $error("aud_rx_reo_step: page read is stale and nothing forwards it");
 
@@ -873,10 +974,52 @@ module aud_rx_reo_step
   assert property (@(posedge i_clk) disable iff (!i_rst_n) first && op.kind == OP_TIME |-> done)
   else $error("aud_rx_reo_step: time operation held back");
 
+  // Operations beside the engine
+  a_locked_not_decided :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pipe && locked |-> !act && !o_slot_take && !o_page_take)
+  else $error("aud_rx_reo_step: operation of the engine's session decided while it works");
+
+  a_one_decider :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(pipe && busy_r && arrive))
+  else $error("aud_rx_reo_step: engine step and operation at the decide stage in one cycle");
+
+  a_beside_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pipe && busy_r && go |-> done && !read_req && !wait_now)
+  else $error("aud_rx_reo_step: operation beside the engine needs more than one cycle");
+
+  a_beside_no_command :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pipe && busy_r && go |-> op.kind != OP_ADD && op.kind != OP_DEL && !cmd_done)
+  else $error("aud_rx_reo_step: command decided beside the engine");
+
+  a_next_other :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      next_r |-> busy_r && next_op_r.sess != eng_op_r.sess)
+  else $error("aud_rx_reo_step: queued operation of the engine's own session");
+
+  a_queue_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) queue |-> !next_r && !locked)
+  else $error("aud_rx_reo_step: operation queued over another");
+
+  a_one_outcome :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pipe |-> $onehot({go, park, requeue, recheck, queue, defer}))
+  else $error("aud_rx_reo_step: operation at the decide stage with no single outcome");
+
+  a_stall_drained :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stall_r |-> busy_r && !i_e_valid)
+  else $error("aud_rx_reo_step: operation reached the decide stage while issue is stopped");
+
+  a_engine_read_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> busy_r && !i_c_busy)
+  else $error("aud_rx_reo_step: engine page read beside an operation at C");
+
   a_one_push :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(slot_take && free_page) && !(page_take && free_page))
-  else $error("aud_rx_reo_step: take and free in one step");
+  else $error("aud_rx_reo_step: act and free in one step");
 `endif
 
 endmodule

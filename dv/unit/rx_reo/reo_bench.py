@@ -128,6 +128,7 @@ class Bench:
 
         # counters
         self.reserved = 0
+        self.groups_refused = 0
         self.expect_slot_resv = 0
         self.expect_page_resv = 0
         self.slot_resv = 0
@@ -338,6 +339,16 @@ class Bench:
                 self.group_slots.append(int(dut.o_frag_slot.value))
                 self.take_group -= 1
             dut.i_frag_slot_take.value = take
+
+            # Once the records have drained, a group that still finds no spare
+            # slot is refused, as the fragment unit refuses a fragment without
+            # its reservation. It would otherwise wait for frames that the
+            # traffic never sends.
+            if (not take and not spare and self.grps and not self.group_slots
+                    and not self.recs and rec_item is None):
+                self.grps.popleft()
+                self.take_group -= 1
+                self.groups_refused += 1
             if grp_item is None and self.grps and self.group_slots:
                 grp_item = self.grps.popleft()
                 grp_item["resv"] = self.reserve(grp_item["resv"])

@@ -75,6 +75,8 @@ async def random_traffic(dut, seed, bursts, ready_rate, sweep=False):
         while len(bench.recs) > 64:
             await bench.cycles(16)
     await bench.settle()
+    if bench.groups_refused:
+        dut._log.info("%d groups refused for want of a slot", bench.groups_refused)
     bench.check(drained=False)
     for sta in (1, 2, 3):
         bench.station_delete(sta)

@@ -253,8 +253,8 @@ async def test_throughput(dut):
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_latency_beside_move(dut):
-    """In-order frames of one session while another session's frame moves a
-    window of 1,024 across 17 blocks. Reports the worst latency."""
+    """In-order frames of one session leave within 10 cycles while another
+    session's frame moves a window of 1,024 across 17 blocks."""
     bench = await start(dut, 19)
     bench.add(15, 4, 0, WIN_64)
     bench.add(15, 5, 10, WIN_1024)
@@ -267,5 +267,7 @@ async def test_latency_beside_move(dut):
         bench.mpdu(15, 4, seq)
     await bench.settle()
     bench.check()
+    worst = max(bench.latency)
     dut._log.info("in-order frames beside a 17-block move: %d cycles at most to the direct "
-                  "queue", max(bench.latency))
+                  "queue", worst)
+    assert worst <= 10, f"direct entry {worst} cycles after the record beside a move"
