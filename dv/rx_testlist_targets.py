@@ -23,12 +23,7 @@ RX_REVIEWS = (
 )
 
 # Tests that fail and are listed in the README's known issues
-KNOWN_ISSUES = {
-    "rx_target_latency": "in-order MPDUs up to 74 cycles after their handshake while other "
-                         "sessions move windows of 1,024",
-    "rx_review_rx03": "in-order MPDUs up to 63 cycles after their handshake behind two window "
-                      "moves at 1,024",
-}
+KNOWN_ISSUES = {}
 
 RX_TARGET_TESTS = [
     rx_top_test(f"rx_target_{name}", "test_rx_targets", seed=301 + index, timeout=timeout,
