@@ -157,8 +157,9 @@ take about three minutes on 2 jobs, most of it in ``rx_reo_random`` for row
 68 (110 s), while every other row's test runs for 2 to 18 s.
 
 Rows 56 and 66 are waived as equivalent (section 7). Row 73 follows its
-line, which moved from 65 to 64 when the free list's cache was rebuilt, with
-its text unchanged. Row 75 survived its default test ``rx_top_traffic``,
+line, which moved from 65 to 64 when the free list's cache was rebuilt, and
+rows 46, 48 and 62 follow theirs in ``aud_rx_score_ctx.sv``, each with its
+text unchanged. Row 75 survived its default test ``rx_top_traffic``,
 which sends no fragment, and ``rx_top_fragments`` kills it.
 
 .. list-table:: Mutant outcomes
@@ -422,7 +423,7 @@ which sends no fragment, and ``rx_top_fragments`` kills it.
      - killed
      -
    * - 46
-     - ``aud_rx_score_ctx.sv:310``
+     - ``aud_rx_score_ctx.sv:320``
      - ``invert_condition``
      - ``if (u1_valid_r && u1_r.query) begin``
      - ``if (!(u1_valid_r && u1_r.query)) begin``
@@ -438,7 +439,7 @@ which sends no fragment, and ``rx_top_fragments`` kills it.
      - killed
      -
    * - 48
-     - ``aud_rx_score_ctx.sv:129``
+     - ``aud_rx_score_ctx.sv:137``
      - ``swap_add_sub``
      - ``rank_nxt[c] = rank_r[c] + 1'b1;``
      - ``rank_nxt[c] = rank_r[c] - 1'b1;``
@@ -550,7 +551,7 @@ which sends no fragment, and ``rx_top_fragments`` kills it.
      - killed
      -
    * - 62
-     - ``aud_rx_score_ctx.sv:275``
+     - ``aud_rx_score_ctx.sv:285``
      - ``off_by_one``
      - ``mask_new = set ? (base | (SB_WORDS'(1) << word)) : base;``
      - ``mask_new = set ? (base | (SB_WORDS'(2) << word)) : base;``

@@ -978,6 +978,9 @@ of a context are listed in the table below.
    * - ``rank``
      - 6
      - Place in the LRU order, 0 for the most recent
+   * - ``late``
+     - 1
+     - Freed by a command while a query waits for its lookup (7.2)
 
 7.1 Updates
 -----------
@@ -1058,6 +1061,15 @@ The header is valid ``11 + B`` cycles after the query's handshake, and at most
 input is closed meanwhile through ``i_sb_upd_ready``, for ``5 + B`` cycles
 when no update is in flight. A context that a query reads is never chosen as
 a victim, because no update is taken while the query reads.
+
+A command can reach the scoreboard during the drain or the flush of a query
+that was handed over in or before the cycle of the command's write, and the
+command is then ordered after the query. A context that such a command frees
+keeps its tags, window and bitmap and is marked ``late``, and the lookup finds
+``late`` contexts as well as valid ones. The marks are cleared in the lookup
+cycle, so later queries get ``ANS_NO_CONTEXT``. No update can take a ``late``
+context, because the drain ends before an update of a record younger than the
+command reaches the port.
 
 8. Defragmentation
 ==================

@@ -104,6 +104,14 @@ from rx_testlist_mutants import RX_MUTANT_TESTS  # noqa: E402
 RX_TESTS += RX_MUTANT_TESTS
 
 # ============================================================================
+# Directed cases of the scoreboards
+# ============================================================================
+
+from rx_testlist_score import RX_SCORE_TESTS  # noqa: E402
+
+RX_TESTS += RX_SCORE_TESTS
+
+# ============================================================================
 # Reduced sizes
 # ============================================================================
 

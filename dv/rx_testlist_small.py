@@ -22,9 +22,7 @@ RX_SMALL_TESTS = [
     rx_small_test("rx_small_s512_p32", 43, 512, 32, 4, 2,
                   known_issue="a complete MSDU (sta 8 tid 5 sn 4057) leaves ahead of the OLD "
                               "record handed over before its fragments (sn 4055)"),
-    rx_small_test("rx_small_s512_p32_seed41", 41, 512, 32, 4, 2,
-                  known_issue="radio 0 answers NO_CONTEXT for session 8/1 at query cycle 63547, "
-                              "two cycles after its record updated the context, with no delete"),
+    rx_small_test("rx_small_s512_p32_seed41", 41, 512, 32, 4, 2),
     rx_small_test("rx_small_s256_p64", 54, 256, 64, 4, 2,
                   known_issue="the record after a complete MSDU (sta 7 tid 1 sn 723) leaves ahead "
                               "of the MSDU (sn 722) while other radios' fragments are discarded"),

@@ -20,9 +20,10 @@ module aud_rx_score_ctx
     input logic [WINC_W-1:0] i_op_win,
     input logic [  SN_W-1:0] i_op_seq,
 
-    // Commands
+    // Commands, and a query between its handshake and its lookup
     input logic i_cmd_valid,
     input cmd_t i_cmd,
+    input logic i_qry_wait,
 
     // Bit set in the bitmap
     output logic              o_set_valid,
@@ -76,6 +77,9 @@ module aud_rx_score_ctx
   logic [     N_SCTX-1:0][SB_WORDS-1:0] mask_r;
   logic [     N_SCTX-1:0][  SCTX_W-1:0] rank_r;
   logic [     N_SCTX-1:0][  SCTX_W-1:0] rank_nxt;
+  logic [     N_SCTX-1:0]               kill_vec;
+  logic [     N_SCTX-1:0]               late_r;
+  logic [     N_SCTX-1:0]               late_nxt;
 
   assign cmd_unused = {i_cmd.win, i_cmd.ssn};
 
@@ -96,11 +100,15 @@ module aud_rx_score_ctx
   logic              use_any;
   logic [SCTX_W-1:0] use_rank;
 
+  // A query also finds a context that a command freed after its handshake,
+  // because the command is ordered after the query. No update can take such
+  // a context before the lookup, so its tags and window are still intact.
   always_comb begin
     logic found;
     found = 1'b0;
     for (int c = 0; c < N_SCTX; c++) begin
-      hit_vec[c]  = valid_r[c] && (sta_r[c] == i_op_sta) && (tid_r[c] == i_op_tid);
+      hit_vec[c]  = (valid_r[c] || (i_op_query && late_r[c])) && (sta_r[c] == i_op_sta) &&
+          (tid_r[c] == i_op_tid);
       lru_vec[c]  = (rank_r[c] == RANK_LAST);
       free_vec[c] = !valid_r[c] && !found;
       found       = found || !valid_r[c];
@@ -135,23 +143,25 @@ module aud_rx_score_ctx
   // the same cycle, because the allocating update is older than the command.
   always_comb begin
     for (int c = 0; c < N_SCTX; c++) begin
-      valid_nxt[c] = valid_r[c] || (alloc && victim_vec[c]);
-      if (i_cmd_valid && sta_r[c] == i_cmd.sta) begin
-        if (i_cmd.op == CMD_STA_DEL || (i_cmd.op == CMD_AGR_DEL && tid_r[c] == i_cmd.tid)) begin
-          valid_nxt[c] = 1'b0;
-        end
-      end
+      kill_vec[c] = i_cmd_valid && (sta_r[c] == i_cmd.sta) &&
+          (i_cmd.op == CMD_STA_DEL || (i_cmd.op == CMD_AGR_DEL && tid_r[c] == i_cmd.tid));
+      valid_nxt[c] = (valid_r[c] || (alloc && victim_vec[c])) && !kill_vec[c];
     end
   end
+
+  // Freed after the handshake of the waiting query
+  assign late_nxt = i_qry_wait ? (late_r | (valid_r & kill_vec)) : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r <= '0;
+      late_r  <= '0;
       for (int c = 0; c < N_SCTX; c++) begin
         rank_r[c] <= SCTX_W'(c);
       end
     end else begin
       valid_r <= valid_nxt;
+      late_r  <= late_nxt;
       rank_r  <= rank_nxt;
     end
   end
@@ -347,6 +357,15 @@ module aud_rx_score_ctx
       victim_vec & lru_vec
   ))
   else $error("aud_rx_score_ctx: victim is not the least recently used context");
+
+  a_late_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(alloc && (late_r != '0)))
+  else $error("aud_rx_score_ctx: context freed for a waiting query taken by an update");
+
+  a_late_query :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (late_r != '0) |-> i_qry_wait || (i_op_valid && i_op_query))
+  else $error("aud_rx_score_ctx: freed context kept with no query waiting");
 
   a_window_size :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) update && !u1_r.alloc |-> win_size(

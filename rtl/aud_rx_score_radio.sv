@@ -93,10 +93,15 @@ module aud_rx_score_radio
   logic                  lookup;
   logic                  capture;
   logic                  ans_idle;
+  logic                  qry_wait;
 
   assign qry_fire    = i_qry_valid && o_qry_ready;
   assign o_qry_ready = i_init_done && (state_r == Q_IDLE) && ans_idle;
   assign o_upd_ready = upd_open_r;
+
+  // A command that reaches the scoreboard after a query's handshake was
+  // written after it, so the contexts it frees still answer that query.
+  assign qry_wait = (state_r == Q_DRAIN) || (state_r == Q_FLUSH);
 
   always_comb begin
     state_nxt = state_r;
@@ -205,6 +210,7 @@ module aud_rx_score_radio
       .i_op_seq   (u_r.seq),
       .i_cmd_valid(i_cmd_valid),
       .i_cmd      (i_cmd),
+      .i_qry_wait (qry_wait),
       .o_set_valid(set_valid),
       .o_set_fresh(set_fresh),
       .o_set_ctx  (set_ctx),
