@@ -371,7 +371,27 @@ sees the new agreement. For the same reason the agreement that a record finds
 in its radio's copy is the one in force when it passes the arbiter, and no
 copy after the arbiter is kept.
 
-4.4 Duplicate cache
+4.4 Order behind last fragments
+-------------------------------
+
+A complete MSDU reaches the session pipeline through the fragment unit, which
+takes longer than the direct path. A record for the session pipeline is
+therefore stamped as it enters its output queue with the number of last
+fragments (``MORE`` clear) sent to the fragment queue before it. It is offered
+on ``o_reo_valid`` only when ``i_frag_last_done`` has counted at least that
+many as settled. The fragment unit settles a last fragment when its MSDU is
+taken on the group port, or when the fragment leaves on its own, and it
+settles them in the order in which they arrive (8.1). A record that is offered
+while a group waits is therefore always older than the group, and the session
+pipeline must take the record first.
+
+The counts are 6 bits wide and the gate tests the sign of their difference.
+Last fragments that leave on their own keep settling while the head record
+waits for the session pipeline, so fragments are held at the arbiter once 16
+last fragments have been sent after the head record. This keeps every
+difference below 32.
+
+4.5 Duplicate cache
 -------------------
 
 The station's word is read as a record wins and checked two cycles later. A
@@ -382,7 +402,7 @@ misses the two writes that follow a read, so these are kept and the record
 takes the later one when its station matches. A fragment without a
 reservation is checked like any other MPDU and writes its entry.
 
-4.5 Reset sweep
+4.6 Reset sweep
 ---------------
 
 After reset the unit writes zeros to the 1,024 words of the three copies and
@@ -1125,6 +1145,12 @@ matching context and applies the steps of the interface specification
    * - Station delete
      - Each context of the station freed, one per cycle
      - Chain with ``FLUSHED`` for each, then ``o_cmd_done``
+
+A last fragment that leaves alone, as a duplicate or with ``DEFRAG_ERROR``,
+waits in stage 2 while a completed MSDU has not yet been taken on the group
+port. Last fragments are therefore settled in the order in which they arrive,
+which the order gate of the input unit relies on (4.4). ``o_last_done`` counts
+the last fragments settled in each cycle, up to two.
 
 Stage 2 pushes at most one discard per cycle, which is why a fragment that
 discards both the context and itself takes two cycles. A discard names the

@@ -112,6 +112,14 @@ from rx_testlist_score import RX_SCORE_TESTS  # noqa: E402
 RX_TESTS += RX_SCORE_TESTS
 
 # ============================================================================
+# Directed cases of session order
+# ============================================================================
+
+from rx_testlist_order import RX_ORDER_TESTS  # noqa: E402
+
+RX_TESTS += RX_ORDER_TESTS
+
+# ============================================================================
 # Reduced sizes
 # ============================================================================
 

@@ -286,7 +286,13 @@ module aud_rx_frag
   // Steps of a fragment. An expired or broken context is dropped first, and
   // a fragment that cannot reopen it stays one more cycle to leave alone. A
   // station delete reports done once the MSDUs completed before it are out.
+  // A last fragment that leaves alone also waits for those MSDUs, because the
+  // input unit counts last fragments as they settle and takes the count to
+  // be in order.
   logic done_busy;
+  logic single_wait;
+
+  assign single_wait = !s2_op_r.desc.more && done_busy;
 
   always_comb begin
     if (s2_op_r.is_cmd) begin
@@ -296,13 +302,13 @@ module aud_rx_frag
     end else if (hit_any && (expired || (first_fn && !dup) || !(dup || chain))) begin
       act = first_fn ? ACT_REOPEN : ACT_DROP;
     end else if (hit_any && dup) begin
-      act = ACT_SINGLE;
+      act = single_wait ? ACT_WAIT : ACT_SINGLE;
     end else if (hit_any) begin
       act = s2_op_r.desc.more ? ACT_CHAIN : ACT_COMPLETE;
     end else if (first_fn && free_any) begin
       act = ACT_OPEN;
     end else begin
-      act = ACT_SINGLE;
+      act = single_wait ? ACT_WAIT : ACT_SINGLE;
     end
   end
 
@@ -768,6 +774,11 @@ module aud_rx_frag
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       fetch_valid_r[2] |-> done_count < DONE_CW'(DONE_DEPTH))
   else $error("aud_rx_frag: completion without a place");
+
+  a_last_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s2_done && !s2_op_r.is_cmd && !s2_op_r.desc.more && act != ACT_COMPLETE |-> !done_busy)
+  else $error("aud_rx_frag: last fragment settled ahead of a completed MSDU");
 
   a_sweep_served :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

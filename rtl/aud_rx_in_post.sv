@@ -40,6 +40,7 @@ module aud_rx_in_post
   localparam int OUT_DEPTH = 4;
   localparam int OUT_CW = $clog2(OUT_DEPTH + 1);
   localparam int LAST_W = 6;
+  localparam int LAST_DRIFT = 16;
   localparam logic [TIDX_W-1:0] TIDX_NON_QOS = TIDX_W'(N_TID);
 
   typedef struct packed {
@@ -346,11 +347,17 @@ module aud_rx_in_post
   );
 
   // Last fragments still owed ahead of the head record. The count settled
-  // can pass the stamp, which makes the difference negative, and the counts
-  // never drift apart by half their range.
+  // can pass the stamp, which makes the difference negative.
   assign lasts_ahead = stamp_head - lasts_done_r;
 
   assign o_reo_valid = !reo_empty && (lasts_ahead == '0 || lasts_ahead[LAST_W-1]);
+
+  // Fragments stop while LAST_DRIFT last fragments have passed a waiting
+  // head record. Settled ones can leave alone while the session pipeline
+  // stalls, and the sign test needs the counts within half their range.
+  logic [LAST_W-1:0] lasts_past_head;
+
+  assign lasts_past_head = lasts_sent_r - stamp_head;
 
   // Room for one more record on top of the queue and the records in flight
   // that may go there
@@ -362,7 +369,8 @@ module aud_rx_in_post
   assign frag_claims = (OUT_CW + 1)'(frag_count) + (OUT_CW + 1)'(p1_may_frag_r) +
       (OUT_CW + 1)'(p2_may_frag_r);
   assign o_reo_room = reo_claims < (OUT_CW + 1)'(OUT_DEPTH);
-  assign o_frag_room = frag_claims < (OUT_CW + 1)'(OUT_DEPTH);
+  assign o_frag_room = frag_claims < (OUT_CW + 1)'(OUT_DEPTH)
+      && (reo_empty || lasts_past_head < LAST_W'(LAST_DRIFT));
   assign o_frag_empty = frag_empty && !p1_may_frag_r && !p2_may_frag_r;
 
   // ==========================================================================
@@ -370,6 +378,10 @@ module aud_rx_in_post
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  logic [LAST_W-1:0] lasts_owed;
+
+  assign lasts_owed = lasts_sent_r - lasts_done_r;
+
   a_reo_claimed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !reo_push || p2_may_reo_r)
   else $error("aud_rx_in_post: record to the session pipeline without a claim");
@@ -409,6 +421,15 @@ module aud_rx_in_post
       {o_rcv_valid, o_bar_ignored, o_rec_invalid}
   ))
   else $error("aud_rx_in_post: two events for one record");
+
+  a_lasts_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !lasts_owed[LAST_W-1])
+  else $error("aud_rx_in_post: last fragments settled before they were sent");
+
+  a_lasts_past_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !reo_empty |-> !lasts_past_head[LAST_W-1])
+  else $error("aud_rx_in_post: last fragments half the count range past the head record");
 
   a_pass_to_reo :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(frag_push && out.pass))
