@@ -19,11 +19,9 @@ def rx_small_test(name, seed, slots, pages, sb_contexts, defrag_contexts, **opti
 
 RX_SMALL_TESTS = [
     rx_small_test("rx_small_s256_p16", 21, 256, 16, 4, 2),
-    rx_small_test("rx_small_s512_p32", 43, 512, 32, 4, 2,
-                  known_issue="a complete MSDU (sta 8 tid 5 sn 4057) leaves ahead of the OLD "
-                              "record handed over before its fragments (sn 4055)"),
+    rx_small_test("rx_small_s512_p32", 43, 512, 32, 4, 2),
     rx_small_test("rx_small_s512_p32_seed41", 41, 512, 32, 4, 2),
     rx_small_test("rx_small_s256_p64", 54, 256, 64, 4, 2,
-                  known_issue="the record after a complete MSDU (sta 7 tid 1 sn 723) leaves ahead "
-                              "of the MSDU (sn 722) while other radios' fragments are discarded"),
+                  known_issue="the session pipeline's assertion a_page_fresh fires near cycle "
+                              "32,616: a page read is stale and nothing forwards it"),
 ]
