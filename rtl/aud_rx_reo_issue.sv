@@ -52,6 +52,7 @@ module aud_rx_reo_issue
   logic                       grant_grp;
   logic                       grant_check;
   logic                       grant_park;
+  logic                       prefer_grp_r;
   logic [$clog2(CHECK_GAP):0] check_wait_r;
   logic                       check_due;
   logic [          TID_W-1:0] sta_tid_r;
@@ -117,9 +118,6 @@ module aud_rx_reo_issue
   // Grants
   // ==========================================================================
 
-  // Records go ahead of groups. A record offered beside a waiting group is
-  // older than the group, because the input unit holds younger records until
-  // the group's last fragment has settled, so the group cannot starve.
   always_comb begin
     grant_rec   = 1'b0;
     grant_grp   = 1'b0;
@@ -130,7 +128,7 @@ module aud_rx_reo_issue
         grant_park = 1'b1;
       end else if (check_due) begin
         grant_check = 1'b1;
-      end else if (i_rec_valid) begin
+      end else if (i_rec_valid && (!i_grp_valid || !prefer_grp_r || sta_tid_r != '0)) begin
         grant_rec = 1'b1;
       end else if (i_grp_valid) begin
         grant_grp = 1'b1;
@@ -142,8 +140,14 @@ module aud_rx_reo_issue
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      prefer_grp_r <= 1'b0;
       check_wait_r <= '0;
     end else begin
+      if (grant_rec) begin
+        prefer_grp_r <= 1'b1;
+      end else if (grant_grp) begin
+        prefer_grp_r <= 1'b0;
+      end
       // Cycles since the last check, so a check fetched late still goes
       // out within CHECK_GAP of the one before
       if (grant_check) begin
