@@ -3,9 +3,9 @@
 # ============================================================================
 
 import math
+from bisect import bisect_right
 from collections import Counter, deque
 from dataclasses import dataclass, field, replace
-from fractions import Fraction
 
 from .records import (AC_TIDS, CNT_MOD, DATA, DISABLED, DROPPED, EAPOL, EXPIRED, FLUSHED,
                       INVALID, MGMT, MPDU_LEN_MAX, N_AC, N_BLOCK, N_RADIO, N_STA, NO_STATION,
@@ -65,15 +65,24 @@ class History:
 
     def __init__(self, value):
         self.changes = [(-FOREVER, value)]
+        self.cycles = [-FOREVER]
+        self.ordered = True
 
     def set(self, cycle, value):
+        self.ordered = self.ordered and cycle >= self.cycles[-1]
         self.changes.append((cycle, value))
+        self.cycles.append(cycle)
 
     @property
     def now(self):
         return self.changes[-1][1]
 
     def during(self, first, last):
+        # Changes come in cycle order, so the values in force form one run
+        if self.ordered:
+            start = max(bisect_right(self.cycles, first) - 1, 0)
+            end = bisect_right(self.cycles, last)
+            return [value for _, value in self.changes[start:end]]
         values = []
         for index, (cycle, value) in enumerate(self.changes):
             following = self.changes[index + 1][0] if index + 1 < len(self.changes) else FOREVER
@@ -589,8 +598,9 @@ class Model:
         def admits(free, occupancy, headroom, alpha):
             if free <= headroom:
                 return False
-            limit = Fraction(4 * (free - headroom)) * Fraction(2) ** alpha
-            return occupancy < math.floor(limit)
+            room = 4 * (free - headroom)
+            limit = room << alpha if alpha >= 0 else room >> -alpha
+            return occupancy < limit
 
         # Returns of a walk leave Q once the walk has ended
         if cycle - queue.last_record_cycle > Q_LAG:
