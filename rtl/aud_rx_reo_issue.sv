@@ -123,11 +123,13 @@ module aud_rx_reo_issue
     grant_grp   = 1'b0;
     grant_check = 1'b0;
     grant_park  = 1'b0;
+    // A due check goes ahead of parked finds, which would otherwise hold it
+    // past its grant budget while they drain
     if (room) begin
-      if (park_count_r != '0 && !i_engine) begin
-        grant_park = 1'b1;
-      end else if (check_due) begin
+      if (check_due) begin
         grant_check = 1'b1;
+      end else if (park_count_r != '0 && !i_engine) begin
+        grant_park = 1'b1;
       end else if (i_rec_valid && (!i_grp_valid || !prefer_grp_r || sta_tid_r != '0)) begin
         grant_rec = 1'b1;
       end else if (i_grp_valid) begin
