@@ -239,15 +239,45 @@ The following are not proved:
 6. Aoudad-RX Proofs
 ===================
 
-The receive engine's proof jobs follow the same pattern, with the defines
-``FORMAL`` and the reduced sizes of each job, and their check modules in
-``formal/rx_*_check.sv``. The job that has landed is listed below.
+The receive engine's proof jobs follow the same pattern, with the define
+``FORMAL``, the reduced sizes of each job and their check modules in
+``formal/rx_*_check.sv``. Each property is written twice in its check
+module, once as an immediate assertion for the solver and once as a
+concurrent assertion, and the concurrent form runs in the simulator under
+random legal traffic (section 6.6). The jobs are listed in the following
+table.
 
-===============  ================================  ====================  =====  ===========
-Job              Unit                              Engine                Depth  Proof
-===============  ================================  ====================  =====  ===========
-rx_store_free    ``aud_rx_store`` (free lists)     smtbmc with bitwuzla  3      k-induction
-===============  ================================  ====================  =====  ===========
+===============  ================================================  ====================  =====  ===========
+Job              Units                                             Engine                Depth  Proof
+===============  ================================================  ====================  =====  ===========
+rx_store_free    ``aud_rx_store`` (free lists)                     smtbmc with bitwuzla  3      k-induction
+rx_frag          ``aud_rx_frag``                                   smtbmc with yices     8      bounded
+rx_reo           ``aud_rx_reo`` and ``aud_rx_store``               abc bmc3              17     bounded
+rx_reo_order     ``aud_rx_reo`` and ``aud_rx_store``               abc bmc3              17     bounded
+rx_reo_sweep     ``aud_rx_reo_sweep`` and ``aud_rx_reo_issue``     smtbmc with bitwuzla  8      k-induction
+===============  ================================================  ====================  =====  ===========
+
+The sizes of each job are set by the defines given below. The simulator
+entries use the same sizes, except that ``rx_formal_frag`` runs 32 slots.
+
+===============  ============================================================
+Job              Defines
+===============  ============================================================
+rx_store_free    ``AUD_RX_N_STA=1``, ``AUD_RX_N_SLOT=16``, ``AUD_RX_N_PAGE=8``
+rx_frag          ``AUD_RX_N_STA=2``, ``AUD_RX_N_SLOT=8``, ``AUD_RX_N_FCTX=2``
+rx_reo           ``AUD_RX_N_STA=1``, ``AUD_RX_N_SLOT=16``, ``AUD_RX_N_PAGE=4``
+rx_reo_order     as ``rx_reo``, and ``RX_REO_ORDER``
+rx_reo_sweep     ``AUD_RX_N_STA=1``
+===============  ============================================================
+
+A bounded job covers the traces of its depth from reset, and every job
+holds reset in its first cycle. In ``rx_reo`` the reset and the 8-cycle
+sweep of the session state take the first 9 cycles, so the job checks the
+first 8 cycles of operation. The solver time of the session pipeline about
+doubles with each cycle beyond that, which sets the depth.
+
+6.1 Store Free Lists
+--------------------
 
 ``rx_store_free`` runs the store at 16 slots and 8 pages. The check module
 keeps a bit per slot and per page that is set by a take and cleared by a free,
@@ -256,19 +286,282 @@ offered and free only what they hold. It proves that no slot or page is
 offered while it is out, that the two slot offers never carry the same slot,
 that the free counts equal the slots and pages not out, that the cache and the
 recycled FIFO hold no entry twice, and that a port is never left without an
-offer for three cycles while entries remain in the fresh range or the
-cache. The same properties are concurrent assertions of the check module,
+offer for three cycles while a free entry that is not offered waits
+anywhere in the list (fresh range, cache, recycled FIFO or a refill in
+flight). The same properties are concurrent assertions of the check module,
 run in the simulator under random takes and frees by
-``rx_formal_store_free``. That test fails on the free list's own refill
-assertion, which counts the entries still in the recycled FIFO as well: a
-free that lands in the cycle of a refill goes to the FIFO instead of the
-cache, and a slot port then waits three or four cycles for it. The proof
-does not cover that case, because its bound counts only the fresh range and
-the cache. Either the assertion and the two-cycle figure of the design
-document must be limited to the cache, or such a free must reach the cache.
+``rx_formal_store_free``, which also reaches frees that land in the cycle of
+a refill. Before the cache took a free and a refill in the same cycle, such
+a free went to the recycled FIFO, a slot port waited three or four cycles
+for it, and the simulator run failed, while the proof's bound then counted
+only the fresh range and the cache.
 
-The proof jobs that the issue of the receive engine names beyond this one
-(each slot and page in exactly one place across the session pipeline,
-deliveries of a session in sequence order and never repeated, and a held
-frame released within its bound) have not landed. A job for the
-defragmentation unit is being written and is not part of ``make formal`` yet.
+6.2 Defragmentation Unit
+------------------------
+
+The check module of ``rx_frag`` gives every slot that the unit has taken an
+owner: an open context at a fragment number, a queued discard or a completed
+MSDU. Discards and completed MSDUs are numbered in push order, modulo 8, and
+a fragment keeps its number in the chain. The module also keeps the link and
+the More bit of every slot as the store would hold them. The properties are
+listed below.
+
+========================  ==================================================  ========================
+Property                  Check                                               Simulation assertion
+========================  ==================================================  ========================
+One context per key       no two open contexts hold the same station and      ``a_one_context_per_key``
+                          TIDX
+Chain count               a discard carries 1 to 16 fragments                 ``a_chain_count``
+One place per slot        a slot taken is held exactly once, in the held      ``a_one_place``
+                          register, stage 1, stage 2 or by its owner
+First fragment out        a discard or group handed over names fragment 0     ``a_leave_first``
+                          of the oldest owner of its kind
+Context ends              an open context's first and last slot are its       ``a_context_chain``
+                          fragment 0 and its last fragment
+Queued discards           each queued discard names fragment 0 of its         ``a_discard_chain``
+                          number and a nonzero count
+Unique fragments          no two slots hold one fragment of one owner         ``a_fragment_unique``
+Links                     each slot links to the next fragment of its         ``a_slot_link``
+                          owner, up to the last, and a completed MSDU ends
+                          at the only slot with More clear
+Stage 2 match             the match of stage 2, with its forwarding, is the   ``a_stage2_match``
+                          set of open contexts of its key
+Queue counts              the input, discard and completion queues agree      ``a_queue_counts``
+                          with the harness's numbers, and a slot is held
+                          only for a fragment
+Group records             completions in flight start at fragment 0 of       ``a_group_records``
+                          their number and carry a descriptor with More set
+More bits                 the More bit in the store agrees with each          ``a_more_bits``
+                          fragment's place
+========================  ==================================================  ========================
+
+The inputs of the check module follow the rules below:
+
+- a record is a reserved fragment (More set or a fragment number above 0)
+  or a station delete, because the input unit sends every other record to
+  the session pipeline (design document section 2.1);
+- a record is held until it is taken, by the rule of every valid/ready pair;
+- the store offers only a slot that no fragment holds, which
+  ``rx_store_free`` proves.
+
+The time base, the timeout and the ready inputs are free.
+
+6.3 Session Pipeline
+--------------------
+
+The check module of ``rx_reo`` and ``rx_reo_order`` runs ``aud_rx_reo``
+with ``aud_rx_store``. The store's fragment slot port serves the completed groups that the
+environment makes up, and the ready inputs and slot frees of the check
+module stand for the output unit. The module keeps an owner for every slot
+and page, moved by the takes, the frees, the pipeline's decisions and the
+queue handshakes, and checks it against the places in the unit. State is
+read as it stands after the write stage. The slot owners are listed below.
+
+=================  ===================================================
+Owner              Place
+=================  ===================================================
+Free               the store
+Group              first slot of a group that the environment holds
+Operation          a group operation in the buffer, in the step engine
+                   before it has pushed its direct entry, or queued for
+                   the engine, and in exactly one of these
+Held               a position of a mapped page: the mask bit is set and
+                   the page slot holds the slot
+Direct push        the direct entry of the write stage
+Release push       a position of the release entry of the write stage
+Direct queue       an entry of the direct queue
+Release queue      a position of an entry of the release queue
+Out                delivered, until the output unit frees it
+=================  ===================================================
+
+A page is free in the store, mapped at one map entry of one session, or
+being freed at the write stage. Deliveries that count for the order are
+direct entries under an agreement with status ``DELIVERED`` or ``FLUSHED``
+and every release position. The sequence number of a release position is
+taken from the descriptor written into its slot at the hold. The properties
+are listed below. ``rx_reo`` proves the first three and ``rx_reo_order``,
+with the define ``RX_REO_ORDER``, the others. One job with all of them had
+not finished after 30 minutes.
+
+========================  ==================================================  ========================
+Property                  Check                                               Simulation assertion
+========================  ==================================================  ========================
+Slot in one place         every slot is where its owner says, and no place    ``a_slot_one_place``
+                          holds a slot that its owner does not name
+Page in one place         every page is where its owner says, every map       ``a_page_one_place``
+                          entry in use names a page owned by it, and a
+                          mapped page holds a frame
+Takes of free entries     the store hands out only free slots and pages,      ``a_take_free``
+                          and the two slot offers differ
+Release shape             the positions of a release entry hold the           ``a_release_block``
+                          sequence numbers of one block
+Delivery order            a counted delivery lies in the part of the window   ``a_delivery_order``
+                          that its step passed, from the start before the
+                          step up to the start after it, and a direct entry
+                          comes before a release entry of its session pushed
+                          in the same cycle
+Start forward             a step of a session with an agreement moves its     ``a_start_forward``
+                          window start forward, by less than 2,048
+Queue order               the queues hand out each session's entries in       ``a_queue_order``
+                          push order
+First held frame          see section 6.5                                     ``a_first_held``
+Sweep membership          a session that holds frames has its sweep flag,     ``a_sweep_member``
+                          and a session with the flag is in the sweep FIFO,
+                          its fetch, its output, a check operation in the
+                          buffer, the engine or queued for it, or the push
+                          of the write stage exactly once
+========================  ==================================================  ========================
+
+Together these give each session's deliveries in the sequence order of
+its window, and a sequence number is delivered again only once the window
+start has gone round the sequence space past it. An add sets the start
+afresh. The simulator also checks that the store's free counts equal the
+free owners (``a_free_counts``). The jobs leave this to ``rx_store_free``,
+because the sums made ``rx_reo`` twice as slow.
+
+The inputs of the check module follow the rules below:
+
+- a command comes only when no command is busy, names station 0 and an
+  operation, and adds only to a session without an agreement, because the
+  register unit refuses every other command (interface specification
+  section 9);
+- a frame or BlockAckReq names station 0, the only station of the job;
+- a reservation comes only on a frame that is not a BlockAckReq and only
+  while two slots and a page remain beyond those reserved, and the claims
+  of one cycle fit together, as in the input unit, which keeps one slot
+  back for the other slot port's offer (design document section 2.2);
+- a record or group is held until it is taken;
+- a group names a slot that the environment took from the fragment slot
+  port and has not handed over, has its reservation, names station 0, and
+  comes only while a page remains beyond those reserved, as the fragment
+  unit sends it;
+- the fragment slot port is taken only while it offers a slot and two
+  slots remain beyond those reserved, as for a fragment's reservation;
+- only delivered slots are freed, because the output unit frees a slot
+  after reading it.
+
+The time base, the timeouts and the ready inputs are free, so time can jump
+by any amount in a cycle.
+
+A cover run of the same check module first reached a push to the delivery
+queues at cycle 15. Within 17 cycles the jobs therefore check the first
+three decisions of the pipeline and the pushes of the first two, which
+include no release entry and no free. Releases and frees are checked in the
+simulator only.
+
+6.4 Sweep Grants
+----------------
+
+The check module of ``rx_reo_sweep`` runs the sweep FIFO and the operation
+buffer with its arbiter. The decide stage and the step engine are replaced
+by free retire, flush, hold, engine, queue, park and follow-up inputs, and
+the write stage by free sweep pushes. A session holds one token from its
+push until its check operation leaves the buffer, which is the rule that the
+sweep flag keeps in the unit.
+
+A stall is a cycle in which the sweep output holds a check of a TID with a
+timeout while the buffer has no room, or a check of a TID without one while
+a push comes and the check is not granted. A session of a TID with a timeout
+that is pushed with k sessions ahead of it, in the FIFO, the fetch or the
+output, gets a budget of 4 x (k + 1) cycles that are not stalls. The
+properties are listed below.
+
+========================  ==================================================  ========================
+Property                  Check                                               Simulation assertion
+========================  ==================================================  ========================
+Sessions once             every session with a token is in the FIFO, its      ``a_sweep_tokens``
+                          fetch, its output or the buffer exactly once, and
+                          the pointers and counts agree
+Cadence                   the output turns valid no earlier than three        ``a_sweep_cadence``
+                          cycles after the last grant of a check
+Timed grant               a check of a TID with a timeout at the output is    ``a_timed_granted``
+                          granted in every cycle with buffer room
+Grant budget              the cycles that a pushed session still needs        ``a_grant_budget``
+                          before its grant never exceed its remaining budget
+========================  ==================================================  ========================
+
+The inputs of the check module follow the rules below:
+
+- the timeouts do not change, because a change moves a session between the
+  two kinds of check while it waits;
+- a retire or flush comes only for an issued operation, as the decide stage
+  works on the buffer head;
+- an operation is queued for the engine only while the engine works, and a
+  find is parked only into room, as the decide stage does;
+- a follow-up is a find or time operation and never overfills the buffer;
+- a session is pushed only while it holds no token, and only a session of
+  the job's one station.
+
+Records, groups and the engine's own timing are free. With H sessions in the
+sweep, the budget grants every timed session its check within 4 x H cycles
+that are not stalls, which is the 4 x H term of the reorder timeout in
+section 6.5 of the interface specification and the check every 4 cycles of
+section 5.7 of the design document.
+
+When the step engine first ran beside the pipeline, the arbiter granted a
+parked find ahead of a due check while the engine was idle, so a timed check
+waited at the output while finds drained, and this job failed both the timed
+grant and the budget. A due check now goes ahead of parked finds, and the
+job proves both properties by k-induction.
+
+6.5 Reorder Timeout
+-------------------
+
+The timeout bound of the interface specification (section 6.5) is checked in
+the simulator only, by ``a_timeout_release`` of ``rx_reo_check``. The first
+held frame of a session must leave within 4 x H + 64 cycles once its age,
+counted from its handshake at the session pipeline, exceeds ``REO_TIMEOUT``
+ticks. H is the largest number of sessions holding frames during the wait.
+Only cycles in which both delivery queues are taken count, and a new first
+held frame starts the count again. A group counts from its own handshake,
+which comes after its last fragment was collected.
+
+No bounded job reaches this bound. The earliest timeout release comes about
+29 cycles after reset (the reset sweep, an add, a hold, the sweep's round
+trip, the check and its step), and for one session the bound adds 68 cycles.
+A run of the ``rx_reo`` check module narrowed to one session, a window of
+64, no groups and both queues ready, with sweep membership as its only
+property, reached 22 cycles in about 3 minutes with abc bmc3, and each
+further cycle doubled the time.
+
+The parts that the jobs prove are these. ``a_first_held`` of
+``rx_reo_order`` checks the session state against the first held frame,
+which is the lowest held position from the window start. A session without
+an agreement holds nothing. With the first frame known, the state holds its
+sequence number and the arrival time stored with its slot. With it pending,
+a time operation for that frame and slot is queued, and during a search a
+find operation is queued or parked, or the engine runs one or will queue
+one when it is done. ``a_sweep_member`` keeps each holding session in the
+sweep, and ``rx_reo_sweep`` bounds the wait for its check. The time that a
+check's move and its release take, which the 64 cycles cover, is not proved.
+
+The bound fails in the simulator in two ways. The unit times a held frame
+from its hold, as the first paragraph of section 6.5 of the interface
+specification states, while the bound counts from the handshake, and the
+hold can come 20 ticks after the handshake when the frame waits in the
+pipeline. After a skip, the next held frame of the session, often already
+overdue, becomes known only when its find and time operations have passed
+the buffer, and in the runs below it left up to 78 cycles after it became
+the first held frame.
+
+6.6 Simulation Entries
+----------------------
+
+Each check module runs in the simulator with a random test of its own,
+registered in ``dv/rx_testlist_formal.py`` and ``dv/rx_testlist.py``. The
+entries are listed below.
+
+=======================  ===================  ==========================================
+Entry                    Check module         Traffic
+=======================  ===================  ==========================================
+rx_formal_store_free     rx_store_free_check  random takes and frees
+rx_formal_frag           rx_frag_check        fragments of two stations and three keys,
+                                              station deletes, timeouts, backpressure
+rx_formal_reo            rx_reo_check         agreements, holds, moves, BlockAckReqs,
+                                              groups, deletes and timeouts on eight
+                                              sessions
+rx_formal_reo_seed2      rx_reo_check         the same with seed 2
+rx_formal_reo_sweep      rx_reo_sweep_check   pushes, grants, retires and push-backs of
+                                              timed and untimed sessions beside records,
+                                              the engine and parked finds
+=======================  ===================  ==========================================

@@ -126,3 +126,11 @@ RX_TESTS += RX_ORDER_TESTS
 from rx_testlist_small import RX_SMALL_TESTS  # noqa: E402
 
 RX_TESTS += RX_SMALL_TESTS
+
+# ============================================================================
+# Proof harnesses in the simulator
+# ============================================================================
+
+from rx_testlist_formal import RX_FORMAL_TESTS  # noqa: E402
+
+RX_TESTS += RX_FORMAL_TESTS

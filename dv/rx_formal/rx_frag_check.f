@@ -1,0 +1,2 @@
+-f rtl/aud_rx_frag.f
+formal/rx_frag_check.sv
