@@ -88,7 +88,7 @@ by the times of the last run in the build folder or else by
 | `make elab` | Structural check of each block's top level by the synthesis tool (no latch, loop, undriven or multiply driven net) |
 | `make mutants` | The mutant table, each row against its test |
 | `make coverage` | The tests on Verilator, less the long ones of `COVERAGE_SKIP` whose lines, branches and cover points the others reach (`doc/coverage.rst`), failing below 90% of lines or branches of either block or on any cover point of the test plans not hit |
-| `make formal` | SymbiYosys proofs, Aoudad-TM at 4 stations and 16 blocks, Aoudad-RX's free lists at 16 slots and 8 pages |
+| `make formal` | SymbiYosys proofs, Aoudad-TM at 4 stations and 16 blocks, Aoudad-RX's store free lists, fragment unit, session pipeline with the store (ownership and order) and timeout sweep at reduced sizes (`doc/formal.rst`, section 6) |
 
 The release checks below run outside CI. The tools that run each step are
 listed in `tools/README.rst`, and `doc/release.rst` records what was run for
@@ -275,6 +275,12 @@ Each line gives the issue and its reason. Tests marked as known issues in
   only, which meets the clock by 2 ps.
 - One mutant is waived on an argument and two are proved equivalent
   (`doc/mutants.rst`).
+- The free-block list sends a freed block to its RAM FIFO when a refill
+  lands in the same cycle, as the receive engine's free lists did before a
+  simulation found a port waiting four cycles for an offer there. The same
+  wait is possible in `aud_buf_free` when its cache runs dry, and would fire
+  its `a_free_offered` assertion. This was found by reading the code, and no
+  test or proof of Aoudad-TM has shown it.
 
 ## Aoudad-RX
 
@@ -347,36 +353,46 @@ test and their reasons are in `doc/rx_testplan.rst`, section 3.
 | --- | --- | --- | --- |
 | MPDUs in and out, 1,024 sessions, 64 receiving on each radio in turn, 10% loss | 120 M/s each, no drop for lack of space | 120.0 M/s in, 120.2 M/s out, no drop, at most 9,374 frames held on 346 pages | `make test` (`rx_target_throughput`) |
 | BlockAck answer, three radios at full rate, delivery port stalled for 10,000 cycles | header within 64 cycles, one beat per cycle | header within 32 cycles (29 while stalled), one beat per cycle in every answer | `make test` (`rx_target_answer`) |
-| In-order MPDU while other sessions release and move windows of 1,024 | 32 cycles | up to 74 cycles (known issue) | `make test` (`rx_target_latency`) |
+| In-order MPDU while other sessions release and move windows of 1,024 | 32 cycles | at most 22 cycles, 2,568 MPDUs (18 cycles behind two moves in `rx_review_rx03`) | `make test` (`rx_target_latency`) |
 | Gap skipped after its reorder timeout, up to 175 sessions holding frames | within one tick plus one sweep pass | 12 to 674 cycles after the timeout, at most 88% of the bound | `make test` (`rx_target_timeout`) |
 | Protocol models | no error | session model 293,724 states, pipeline model 1,524,956 states, no error | `make model` |
 | Line and branch coverage of the receive RTL, its tests on Verilator | 90% each, every cover point hit | 99.5% of lines, 99.2% of branches, all 34 cover points hit | `make coverage` |
-| Clock at the slow corner, full size, synthesis with a layout estimate | 480 MHz | met, +0 ps at 2,083 ps | `make synth` |
-| Cells, registers, area, full size | | 362,028 cells, 83,886 registers, 1,198,561 um^2 | `make synth` |
+| Clock at the slow corner, full size, synthesis with a layout estimate | 480 MHz | met, +25 ps at 2,083 ps | `make synth` |
+| Cells, registers, area, full size | | 368,229 cells, 84,488 registers, 1,198,803 um^2 | `make synth` |
 | RAM macros, full size | | 4,136 register files (128 x 64), 2 (64 x 64), 16 SRAM (256 x 32) | `make synth` |
 
 ### Aoudad-RX known issues
 
 Each line gives the issue and its reason. Tests marked as known issues in
-`dv/rx_testlist.py` and `dv/rx_testlist_targets.py` run in `make test` and
-are reported, but do not fail it.
+`dv/rx_testlist*.py` run in `make test` and are reported, but do not fail it.
 
-- The in-order latency target is missed: an in-order MPDU leaves up to 74
-  cycles after its handshake in `rx_target_latency` and 63 in
-  `rx_review_rx03`, against 32, and `rx_top_random` (55 cycles) and
-  `rx_top_random_seed2` (57 cycles) fail the same bound with the frames
-  ahead of them allowed for. The session pipeline runs an operation that
-  crosses several page blocks (a window move, a BlockAckReq, a timeout skip
-  or a delete) in place, and the operations of other sessions wait behind
-  it, up to 41 cycles in the unit for a move at 1,024. The delivery unit's
-  release queue was deepened to 36 entries, which brought the worst case
-  from 1,687 cycles to 74.
-- The delivery unit reads a fragment chain one descriptor every 3 cycles,
-  because each link must return from the store before the next read.
+- `rx_top_random` and `rx_top_random_seed2` fail the in-order bound: an
+  in-order MPDU leaves 55 and 57 cycles after its handshake, against 32 plus
+  the descriptors due ahead of it (51 and 50). The session pipeline takes 7
+  of those cycles. The rest is spent in the input unit (33 and 22 cycles,
+  behind records of other radios and the order gate behind last fragments)
+  and in the delivery unit behind fragment chains, which it reads one
+  descriptor every 3 cycles because each link must return from the store
+  before the next read. The target test itself passes (`rx_target_latency`).
+  This was the second attempt at the target, after the release queue was
+  deepened to 36 entries and the session pipeline was changed to let other
+  sessions pass a multi-block operation.
+- `rx_small_s256_p64` (256 slots, 64 pages, seed 54) fires the session
+  pipeline's assertion `a_page_fresh`: a page read is stale and nothing
+  forwards it, near cycle 32,616. The assertion came with the step engine
+  that lets other sessions pass a multi-block operation, and the cause is not
+  yet known.
+- A completed MSDU can leave ahead of an older record of its own session
+  (`rx_order_record_before_msdu`), because the session pipeline alternates
+  its grants between records and completed MSDUs. Granting records first
+  fixed the case but starved completed MSDUs in the unit testbench and
+  delayed a reorder timeout at reduced size, so it was taken back.
 - While sessions hold frames with a reorder timeout set, the timeout sweep
   takes one pipeline slot in four, so the record rate is then below one per
   cycle. A frame past the window that moves it by one position costs about 9
-  cycles of the session pipeline.
+  cycles of the session pipeline. Fragments mixed with held frames from one
+  radio were seen taken at 112 records in 123 cycles, below the one record
+  per cycle that the specification gives for one radio alone.
 - `SKIP` and `CNT_SKIPPED` count modulo 4,096, so skips that add up to 4,096
   or more between two deliveries of a session are undercounted.
 - The banked page slots take 2,048 of the 4,136 register-file macros (64
@@ -386,23 +402,17 @@ are reported, but do not fail it.
 - The free-slot and free-page lists repeat the structure of the Aoudad-TM
   free-block list, because the two blocks share only the FIFO and RAM
   wrappers.
-- No mutants of the receive engine are drawn yet: they join `make mutants`
-  in the landing where all its own tests pass.
-- Of the proofs the receive engine needs, only the free lists of the store
-  are proved (`make formal`, `doc/formal.rst` section 6). Slot and page
-  ownership across the session pipeline, the order of a session's
-  deliveries and the bound on a held frame are not proved yet. The
-  simulation of the free-list proof's properties (`rx_formal_store_free`)
-  fails on the list's own refill assertion: a slot freed in the cycle of a
-  refill goes to the recycled FIFO instead of the cache, and a slot port then
-  waits three or four cycles for an offer, longer than the two cycles the
-  design document states. The proof does not cover this case, because its
-  bound counts only the fresh range and the cache.
-- A simulation of the session pipeline at one station, 16 slots and 4 pages
-  (random legal traffic, seed 2, run outside the regression) fired its
-  window assertion: a frame that waited in the decide stage for a slot or
-  page was decided again before its window of 1,024. Later in the same run a
-  session's timeout check was never granted while the operation buffer stayed
-  full, so an overdue held frame was not released. Seeds 1 and 3 passed. The
-  cause is not yet found, and the test is not yet in the regression.
+- The proofs of the fragment unit (depth 8) and of slot and page ownership
+  and session order across the session pipeline and the store (depth 17, of
+  which the reset sweep takes 9 cycles) are bounded. The held-frame timeout
+  bound is proved only in part: the sweep's grant bound by k-induction, the
+  rest in the simulator, where `rx_formal_reo` and `rx_formal_reo_seed2`
+  fail it. A held frame is timed from its hold while the bound counts from
+  the handshake, and after a skip the next held frame becomes known only when
+  its find and time operations have passed the buffer (`doc/formal.rst`,
+  section 6.5).
+- The receive engine's 30 mutants have four waivers where the campaign
+  allows two (`doc/mutants.rst`, section 7). All four are equivalent, and
+  three of them are proved so by the equivalence checker. Row 56 rests on an
+  argument, because the checker gave no answer from reset.
 - Layout, netlist checks and a release of this block have not been run.
