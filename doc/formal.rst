@@ -541,8 +541,8 @@ specification states, while the bound counts from the handshake, and the
 hold can come 20 ticks after the handshake when the frame waits in the
 pipeline. After a skip, the next held frame of the session, often already
 overdue, becomes known only when its find and time operations have passed
-the buffer, and in the runs below it left up to 78 cycles after it became
-the first held frame.
+the buffer and the engine, and in ``rx_formal_reo`` it left 108 cycles
+after it became the first held frame, against a bound of 72.
 
 6.6 Simulation Entries
 ----------------------
@@ -565,3 +565,74 @@ rx_formal_reo_sweep      rx_reo_sweep_check   pushes, grants, retires and push-b
                                               timed and untimed sessions beside records,
                                               the engine and parked finds
 =======================  ===================  ==========================================
+
+6.7 Results
+-----------
+
+The jobs and entries were run one or two at a time on a shared 8-core
+machine, on the RTL of the session pipeline with a due check ahead of the
+parked finds. The proof jobs gave the results below.
+
+===============  ==================  ======  =======
+Job              Proof               Result  Time
+===============  ==================  ======  =======
+rx_frag          bounded, depth 8    pass    72 s
+rx_reo           bounded, depth 17   pass    239 s
+rx_reo_order     bounded, depth 17   pass    172 s
+rx_reo_sweep     k-induction, 8      pass    182 s
+===============  ==================  ======  =======
+
+About 2 minutes of each ``rx_reo`` job go to building the model. A failing
+``rx_reo`` or ``rx_reo_order`` job ends in ERROR rather than FAIL, because
+the conversion of the counterexample of abc bmc3 stops with this version of
+the tools. The log still names the failing assertion by its output number
+and the cycle, and a run with smtbmc gives the trace.
+
+The simulator entries gave the results below.
+
+=======================  ======  ======  ==============================================
+Entry                    Result  Time    Failing assertion
+=======================  ======  ======  ==============================================
+rx_formal_frag           pass    6 s
+rx_formal_reo            fail    27 s    ``a_timeout_release``, 108 cycles over a bound
+                                         of 72
+rx_formal_reo_seed2      fail    24 s    ``a_timeout_release``, 89 cycles over a bound
+                                         of 76
+rx_formal_reo_sweep      pass    13 s
+=======================  ======  ======  ==============================================
+
+Both failing entries are listed with a known issue (section 6.5).
+
+6.8 Planted Faults
+------------------
+
+Each fault below was placed in a copy of the unit, and the job or entry
+failed as listed.
+
+================  ===========================================================  ======================
+Job or entry      Fault                                                        Failing property
+================  ===========================================================  ======================
+rx_reo            a hold writes its page slot one position up                  slot in one place
+rx_reo_order      a new first held frame takes its time one tick late          first held frame
+rx_reo_order      a frame at the window start leaves the start where it is     delivery order
+rx_reo_sweep      a timed check falls due one cycle later                      timed grant
+rx_reo_sweep      an untimed check goes back to the tail beside a push         sessions once
+rx_formal_reo     a release entry carries the page slots as read, without      slot in one place
+                  forwarding
+================  ===========================================================  ======================
+
+The ``rx_reo`` and ``rx_reo_order`` faults failed in cycle 16, and the
+``rx_reo_sweep`` faults in the base case.
+
+6.9 Not Covered
+---------------
+
+The following are not proved:
+
+- the reorder timeout bound (section 6.5);
+- releases, frees and everything after the 17th cycle in the session
+  pipeline, which only the simulator checks;
+- the store's free counts inside the session pipeline jobs;
+- the input unit, the output unit, the scoreboards and the top level;
+- full sizes.
+

@@ -72,7 +72,8 @@ module rx_frag_check
       .o_disc_valid   (disc_valid),
       .i_disc_ready   (i_disc_ready),
       .o_disc         (disc),
-      .o_idle         (idle)
+      .o_idle         (idle),
+      .o_last_done    ()
   );
 
   // ==========================================================================

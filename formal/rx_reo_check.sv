@@ -420,7 +420,7 @@ module rx_reo_check
     dir_t        dir_entry;
     rel_t        rel_entry;
 
-    // group operations in the buffer, per slot
+    // group operations in the buffer, the engine or queued for it, per slot
     for (int k = 0; k < N_SLOT; k++) begin
       op_copies[k] = '0;
       for (int i = 0; i < OPBUF_DEPTH; i++) begin
@@ -670,8 +670,8 @@ module rx_reo_check
 
   // A session that holds frames carries its sweep flag, and a session with
   // the flag is in the sweep FIFO exactly once: in its RAM, on the way out
-  // of it, at its output, in a check operation not yet decided or in the
-  // push of the write stage
+  // of it, at its output, in a check operation in the buffer, the engine or
+  // queued for it, or in the push of the write stage
   localparam int SWEEP_AW = $clog2(N_SESS);
 
   logic [COUNT_W-1:0] sweep_copies[N_SESS];
