@@ -682,7 +682,10 @@ it reads. Adds and deletes never pass the engine, so that a command ends
 after the deletes before it. When the engine is done, the queued operation
 starts like a wait. Its page is read, and its first decision is taken when
 the page arrives, on the state kept at queuing. No other operation can
-change that state, because the session is locked.
+change that state, because the session is locked. Page reads of the engine
+that are still in flight when an operation ends are dropped, because they
+carry the blocks and pages of the ended operation's session, and the next
+operation reads its own blocks.
 
 The step figures are listed below.
 

@@ -755,7 +755,9 @@ module aud_rx_reo_step
       busy_r    <= start || (busy_r && !(eng_done && !next_r));
       need_r    <= (read_req && eng_upd) || (need_r && !arrive && !eng_done)
                  || (eng_done && next_r);
-      rd_pipe_r <= {rd_pipe_r[0], issue};
+      // Reads still in flight when an operation ends belong to its session,
+      // so they are dropped before the next operation can take them as its own
+      rd_pipe_r <= eng_done ? 2'b00 : {rd_pipe_r[0], issue};
       stall_r   <= (stall_r || defer) && !eng_done;
       if (!(want && i_c_busy)) begin
         refused_r <= '0;

@@ -377,11 +377,13 @@ Each line gives the issue and its reason. Tests marked as known issues in
   This was the second attempt at the target, after the release queue was
   deepened to 36 entries and the session pipeline was changed to let other
   sessions pass a multi-block operation.
-- `rx_small_s256_p64` (256 slots, 64 pages, seed 54) fires the session
-  pipeline's assertion `a_page_fresh`: a page read is stale and nothing
-  forwards it, near cycle 32,616. The assertion came with the step engine
-  that lets other sessions pass a multi-block operation, and the cause is not
-  yet known.
+- Reorder timeouts can be seen after their bound while the session
+  pipeline's step engine moves other sessions' windows, because the find
+  that makes a session's next held frame known is parked until the engine is
+  idle. `rx_small_s256_p16` sees one 111 cycles late and
+  `rx_small_s512_p32_seed41` one 2 cycles late. Both passed until the engine
+  stopped handing its page reads in flight to the next operation, which had
+  stepped on another session's page (`rx_small_s256_p64_seed3`).
 - A completed MSDU can leave ahead of an older record of its own session
   (`rx_order_record_before_msdu`), because the session pipeline alternates
   its grants between records and completed MSDUs. Granting records first
