@@ -74,6 +74,7 @@ Seed    Count  Rows            Reason
 7       1      44              Refill after row 41 left
 18      30     45 to 74        Receive engine units
 19      2      75, 76          Refill after rows 67 and 69 left
+20      1      77              Refill after row 63 left
 ======  =====  ==============  ==========================================
 
 4. Rows that left
@@ -144,6 +145,11 @@ their mutants do not build. Row 67 drops the term before ``.sess``, which
 leaves a member select on a single bit. Row 69 moves ``ACT_COMPLETE`` from 5
 to 6, the value of ``ACT_CMD_DONE``. The draw with seed 19 refilled them with
 rows 75 and 76, one control and one data row like the two that left.
+
+Row 63 (``aud_rx_reo_issue.sv:63``, ``drop_term``) left because its line is
+gone. The buffer-room test it changed now also counts the operations queued
+for the session pipeline's step engine. The draw with seed 20 refilled it
+with row 77, a control row like the one that left.
 
 5. Outcomes
 ===========
@@ -455,7 +461,7 @@ which sends no fragment, and ``rx_top_fragments`` kills it.
      - killed
      -
    * - 50
-     - ``aud_rx_frag.sv:627``
+     - ``aud_rx_frag.sv:633``
      - ``invert_condition``
      - ``if (!i_rst_n) begin``
      - ``if (!(!i_rst_n)) begin``
@@ -558,14 +564,6 @@ which sends no fragment, and ``rx_top_fragments`` kills it.
      - ``rx_top_smoke``
      - killed
      -
-   * - 63
-     - ``aud_rx_reo_issue.sv:63``
-     - ``drop_term``
-     - ``assign room = i_init_done && (count_r < (OPBUF_W + 1)'(OPBUF_DEPTH - 1));``
-     - ``assign room = i_init_done;``
-     - ``rx_reo_commands``
-     - killed
-     -
    * - 64
      - ``aud_rx_in_front.sv:311``
      - ``off_by_one``
@@ -575,7 +573,7 @@ which sends no fragment, and ``rx_top_fragments`` kills it.
      - waived
      - Equivalent, see section 7
    * - 65
-     - ``aud_rx_frag.sv:465``
+     - ``aud_rx_frag.sv:471``
      - ``off_by_one``
      - ``for (int i = 0; i < N_FCTX; i++) begin``
      - ``for (int i = 1; i < N_FCTX; i++) begin``
