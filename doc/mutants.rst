@@ -166,7 +166,12 @@ Rows 56 and 66 are waived as equivalent (section 7). Row 73 follows its
 line, which moved from 65 to 64 when the free list's cache was rebuilt, and
 rows 46, 48 and 62 follow theirs in ``aud_rx_score_ctx.sv``, each with its
 text unchanged. Row 75 survived its default test ``rx_top_traffic``,
-which sends no fragment, and ``rx_top_fragments`` kills it.
+which sends no fragment, and ``rx_top_fragments`` kills it. Row 68 survived
+every test once the session pipeline ran multi-block operations in a step
+engine beside the pipeline, because its wrong read-ahead block now costs
+only a read restart. ``test_run_step_rate`` of ``rx_reo_window`` checks
+that a run released past a move's target steps one block per cycle, as the
+design document gives it, and kills it.
 
 .. list-table:: Mutant outcomes
    :header-rows: 1
@@ -593,7 +598,7 @@ which sends no fragment, and ``rx_top_fragments`` kills it.
      - ``swap_add_sub``
      - ``predicted = {eng_st_r.mapped[idx_of(last_blk_r+1'b1)], last_blk_r + 1'b1};``
      - ``predicted = {eng_st_r.mapped[idx_of(last_blk_r+1'b1)], last_blk_r - 1'b1};``
-     - ``rx_reo_random``
+     - ``rx_reo_window``
      - killed
      -
    * - 70

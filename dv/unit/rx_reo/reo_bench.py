@@ -139,6 +139,7 @@ class Bench:
         self.rel_entries = 0
         self.dir_entries = 0
         self.latency = []
+        self.rel_cycles = []
         self.sent_cycle = {}
 
     # ------------------------------------------------------------------------
@@ -442,6 +443,7 @@ class Bench:
 
     def take_rel(self, entry, unknown):
         self.rel_entries += 1
+        self.rel_cycles.append(self.cycle)
         assert not (unknown["sess"] or unknown["status"] or unknown["expect_sn"]
                     or unknown["mask"]), "release entry with unknown fields"
         expect = entry["expect_sn"]

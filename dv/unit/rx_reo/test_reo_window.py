@@ -299,3 +299,57 @@ async def test_wait_after_move(dut):
         bench.mpdu(7, 0, seq)
     await bench.settle()
     bench.check()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_move_step_rate(dut):
+    """A move across many mapped blocks steps one block per cycle.
+
+    The session holds one frame in each of blocks 1 to 16 (the frame of
+    block 0 leaves when the frame of block 16 moves the window by two), and
+    a frame at 2057 then moves the window past blocks 1 to 15. Every block
+    after the first is read ahead, so each step takes one cycle and only the
+    first may wait for a restart of the reads (3 cycles). With the output
+    unit taking an entry in every cycle, n release entries must leave within
+    n + 6 cycles."""
+    bench = await start(dut, 29)
+    bench.add(15, 5, 10, WIN_1024)
+    for block in range(17):
+        bench.mpdu(15, 5, 11 + 64 * block)
+    await bench.settle()
+    bench.rel_cycles = []
+    bench.mpdu(15, 5, 10 + 2047)
+    await bench.settle()
+    bench.check()
+    count = len(bench.rel_cycles)
+    span = bench.rel_cycles[-1] - bench.rel_cycles[0] + 1
+    dut._log.info("move across %d blocks: %d release entries in %d cycles", count, count, span)
+    assert count >= 15, f"{count} release entries, fewer than the 15 blocks passed"
+    assert span <= count + 6, f"{count} block steps took {span} cycles"
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_run_step_rate(dut):
+    """A run that a move releases past its target steps one block per cycle.
+
+    The session holds sequence numbers 1 to 440, blocks 0 to 6, behind the
+    gap at 0. A frame at 1,088 moves the start to 65, and the run of held
+    positions from 65 continues the release to 440. Each block the run fills
+    into is read ahead, so each step takes one cycle (design document
+    section 5.6), and one more cycle is allowed where the move reaches its
+    target's block and the run begins. With the output unit taking an entry
+    in every cycle, n release entries must leave within n + 1 cycles."""
+    bench = await start(dut, 31)
+    bench.add(14, 3, 0, WIN_1024)
+    for seq in range(1, 441):
+        bench.mpdu(14, 3, seq)
+    await bench.settle()
+    bench.rel_cycles = []
+    bench.mpdu(14, 3, 1088)
+    await bench.settle()
+    bench.check()
+    count = len(bench.rel_cycles)
+    span = bench.rel_cycles[-1] - bench.rel_cycles[0] + 1
+    dut._log.info("run across %d blocks: %d release entries in %d cycles", count, count, span)
+    assert count >= 7, f"{count} release entries, fewer than the 7 blocks released"
+    assert span <= count + 1, f"{count} block steps took {span} cycles"
