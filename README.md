@@ -132,7 +132,7 @@ target clock.
 | Batch airtime error, codes 200 to 65,535 at the top level | 0.05% | 0.0183% | `make test` (`top_target_airtime`) |
 | Lane rate with three lanes, a completion walk and enqueue in the buffer | 0.8 per cycle | 1.0 per cycle | `make test` (`buf_unit`) |
 | First MPDU in the builder's unit test, no failed open and one | 40 cycles | 20 and 33 cycles | `make test` (`agg_unit`) |
-| Line and branch coverage of the RTL, all tests on Verilator | 90% each, every cover point hit | 99.6% of lines, 99.2% of branches, all 36 cover points hit | `make coverage` |
+| Line and branch coverage of the RTL, the tests of `make coverage` on Verilator | 90% each, every cover point hit | 99.6% of lines, 99.2% of branches, all 36 cover points hit | `make coverage` |
 | Proofs at 4 stations and 16 blocks | | 4 jobs by k-induction, 1 bounded to depth 14, all pass | `make formal` |
 | Protocol models | no error | three models explored in full, no error (ring-update model: 558,904 states) | `make model` |
 | Clock at the slow corner, full size, synthesis with a layout estimate | 480 MHz | met, +2 ps at 2,083 ps | `make synth` |
@@ -249,10 +249,12 @@ Each line gives the issue and its reason. Tests marked as known issues in
   per second, so the target takes 50 to 75 minutes. The RTL assertions and
   cover points do not exist in a netlist, so a fault inside the block is seen
   there only where it reaches a port (`syn/README.rst`, section 5).
-- The continuous integration script took 48 minutes on the shared 8-core
-  machine with a gate-level simulation beside it, over the half-hour aim
-  (`doc/coverage.rst`). The Verilator build of the top testbench and the
-  coverage runs of the longest scheduler tests set that time.
+- The continuous integration script took 41 minutes on the shared 8-core
+  machine with both blocks and other simulations and proofs beside it, over the
+  half-hour aim but within the hour. The coverage run leaves out 19 long
+  tests whose lines, branches and cover points the other tests reach
+  (`doc/coverage.rst`), and the proof of the scheduler (`atf`) and the
+  longest scheduler tests set the time.
 - The empty-batch reason `WINDOW` cannot occur, because the first frame of a
   batch is always at the window start. Its cover point is left out
   (`doc/testplan.rst`).
@@ -356,7 +358,7 @@ test and their reasons are in `doc/rx_testplan.rst`, section 3.
 | In-order MPDU while other sessions release and move windows of 1,024 | 32 cycles | at most 22 cycles, 2,568 MPDUs (18 cycles behind two moves in `rx_review_rx03`) | `make test` (`rx_target_latency`) |
 | Gap skipped after its reorder timeout, up to 175 sessions holding frames | within one tick plus one sweep pass | 12 to 674 cycles after the timeout, at most 88% of the bound | `make test` (`rx_target_timeout`) |
 | Protocol models | no error | session model 293,724 states, pipeline model 1,524,956 states, no error | `make model` |
-| Line and branch coverage of the receive RTL, its tests on Verilator | 90% each, every cover point hit | 99.5% of lines, 99.2% of branches, all 34 cover points hit | `make coverage` |
+| Line and branch coverage of the receive RTL, its tests on Verilator | 90% each, every cover point hit | 99.7% of lines, 99.6% of branches, all 34 cover points hit | `make coverage` |
 | Clock at the slow corner, full size, synthesis with a layout estimate | 480 MHz | met, +25 ps at 2,083 ps | `make synth` |
 | Cells, registers, area, full size | | 368,229 cells, 84,488 registers, 1,198,803 um^2 | `make synth` |
 | RAM macros, full size | | 4,136 register files (128 x 64), 2 (64 x 64), 16 SRAM (256 x 32) | `make synth` |
@@ -381,9 +383,9 @@ Each line gives the issue and its reason. Tests marked as known issues in
   pipeline's step engine moves other sessions' windows, because the find
   that makes a session's next held frame known is parked until the engine is
   idle. `rx_small_s256_p16` sees one 111 cycles late and
-  `rx_small_s512_p32_seed41` one 2 cycles late. Both passed until the engine
-  stopped handing its page reads in flight to the next operation, which had
-  stepped on another session's page (`rx_small_s256_p64_seed3`).
+  `rx_small_s512_p32_seed41` one 2 cycles late. Both passed until due
+  timeout checks were given priority over parked finds, which the proof of
+  the timeout sweep's grant bound needed, and the finds then wait longer.
 - A completed MSDU can leave ahead of an older record of its own session
   (`rx_order_record_before_msdu`), because the session pipeline alternates
   its grants between records and completed MSDUs. Granting records first
