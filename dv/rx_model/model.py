@@ -780,7 +780,11 @@ class Model:
             if cycle < earliest:
                 raise ModelError(f"reorder timeout of session {agr.sta}/{agr.tid} sn"
                                  f" {frame.sn} fired by cycle {cycle}, earliest {earliest}")
+            self.check_timeout_late(agr, frame, latest, cycle)
             self.fire_timeout(agr, cycle)
+
+    def check_timeout_late(self, agr, frame, latest, cycle):
+        """Hook for a lateness check of a timeout seen at the port; none here."""
 
     # ========================================================================
     # Fragments

@@ -667,22 +667,12 @@ class SmallModel(Model):
     # Timeouts and expiries seen at the port
     # ========================================================================
 
-    def reveal_timeout(self, agr, addr, cycle):
-        while addr in self.held_index:
-            window = self.timeout_window(agr)
-            if window is None:
-                raise ModelError(f"held frame {addr:#x} of session {agr.sta}/{agr.tid} left"
-                                 f" with no reorder timeout running")
-            frame, earliest, latest = window
-            if cycle < earliest:
-                raise ModelError(f"reorder timeout of session {agr.sta}/{agr.tid} sn"
-                                 f" {frame.sn} fired by cycle {cycle}, earliest {earliest}")
-            due = latest + self.allowance(frame.hold_cycle)
-            if cycle > due:
-                raise ModelError(f"reorder timeout of session {agr.sta}/{agr.tid} sn {frame.sn}"
-                                 f" seen at cycle {cycle}, due by {due}"
-                                 f"{self.note(frame.hold_cycle)}")
-            self.fire_timeout(agr, cycle)
+    def check_timeout_late(self, agr, frame, latest, cycle):
+        due = latest + self.allowance(frame.hold_cycle)
+        if cycle > due:
+            raise ModelError(f"reorder timeout of session {agr.sta}/{agr.tid} sn {frame.sn}"
+                             f" seen at cycle {cycle}, due by {due}"
+                             f"{self.note(frame.hold_cycle)}")
 
     def reveal_expiry(self, key, cycle):
         ctx = self.contexts[key]
