@@ -296,6 +296,13 @@ wrapper in two states from random values.
      - Reset in mid-traffic with frames held, a host stall and an answer
        waiting, a transfer offered on every port in the first cycle after
        it, refusals during the sweep, and a second reset during the sweep
+   * - ``rx_top_counter_copy``
+     - 16
+     - ``test_rx_counters`` (2)
+     - Copies of one station-TID row written at random moments while its
+       radio and the two others hand over records, once with the host
+       ready in 30% of cycles and once always ready. Each ``RECEIVED``
+       read is also compared with the handshakes of the row's records.
    * - ``rx_top_random``, ``rx_top_random_seed2``
      - 14, 15
      - ``test_rx_random``

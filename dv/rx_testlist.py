@@ -68,6 +68,7 @@ RX_TESTS += [
     rx_top_test("rx_top_registers_random_init", "test_rx_registers", seed=12,
                 random_init=True),
     rx_top_test("rx_top_reset", "test_rx_reset", seed=13, random_init=True),
+    rx_top_test("rx_top_counter_copy", "test_rx_counters", seed=16),
     rx_top_test("rx_top_random", "test_rx_random", seed=14, timeout=900,
                 known_issue="an in-order MPDU leaves 55 cycles after its handshake, over 32 "
                             "plus the frames ahead of it, after 33 cycles in the input unit and "
