@@ -286,9 +286,11 @@ bound (7.2). The timing of a record is listed in the table below.
      - 2
    * - Update offered on ``o_sb_upd``
      - 3, later only behind updates that wait
+   * - ``o_rcv_valid[r]`` of a valid MPDU
+     - 1
    * - Earliest arbitration
      - 3
-   * - ``o_rcv_valid``, ``o_bar_ignored``, ``o_rec_invalid``
+   * - ``o_bar_ignored``, ``o_rec_invalid``
      - 1 after arbitration
    * - ``o_reo_valid`` or ``o_frag_valid``
      - 3 after arbitration, so 6 at the earliest
@@ -1223,7 +1225,7 @@ more wait states are listed in the table below.
      - Waits for the agreement flags of the ``CMD_ARG`` station, which are
        read from RAM after each ``CMD_ARG`` write
    * - Write of ``CNT_SEL``
-     - 5
+     - 5 or more
      - Completes when the row copy has been taken (9.4)
 
 9.2 Commands
@@ -1268,7 +1270,9 @@ registers. Their sources are listed in the table below.
    * - Counter
      - Event
    * - ``RECEIVED``
-     - Pulse of ``i_rcv_valid``, row of ``i_rcv_sta`` and ``i_rcv_tidx``
+     - Pulse of ``i_rcv_valid[r]`` from the front end of each radio, one
+       cycle after the handshake, row of ``i_rcv_sta[r]`` and
+       ``i_rcv_tidx[r]``
    * - ``DELIVERED``, ``DUPLICATE``, ``OLD``, ``NO_SPACE``,
        ``DEFRAG_ERROR``
      - Delivery beat with that status, row of its station and of its TID for
@@ -1281,14 +1285,29 @@ registers. Their sources are listed in the table below.
 Each RAM is a read-modify-write pipeline. The row is read at issue, the sum
 is formed two cycles later and written back, and the two writes before it are
 forwarded, with their row matches registered one stage early. Events are
-registered and wait in an eight-entry FIFO per RAM.
+registered and wait in a queue per RAM, one event leaving per cycle. The
+delivery beats wait in an eight-entry FIFO. The received events of the
+three radios enter a 32-entry queue, up to three in a cycle in radio order.
+Because the front ends hold at most 12 records and the arbiter passes one
+per cycle, this queue gains at most 13 entries after a copy is issued or
+after it was last empty.
 
 A write of ``CNT_SEL`` issues a copy of the row into both pipelines in the
 same cycle, and the events due in that cycle stay queued. The copy holds
-every event issued before it, and the ``CNT_*`` registers read the copy. A
-queue drains only in a cycle without a new event. While a port carries an
-event in every cycle, each copy therefore leaves one more entry queued, and
-after eight such copies a copy waits for a cycle without an event.
+every event issued before it. In the issue cycle the received queue's
+entries are matched against the row, the matches are counted in the next
+cycle, and the count is added to the copy of ``RECEIVED``, because those
+events are written after the copy. The ``CNT_*`` registers read the copy. A
+received event is thus in the copy when its record's handshake was at least
+3 cycles before the issue, which is 7 cycles before the write completes. A
+delivery beat enters its FIFO behind at most 7 others, and copies are issued
+at least 7 cycles apart, so a beat is in the copy when it left at least 11
+cycles before the issue, 15 before the write completes.
+
+A copy is issued only while fewer than 16 received events and fewer than 8
+delivery beats are queued. While the events fill every cycle, each copy
+leaves one more entry queued, and a copy then waits for cycles without an
+event until the queue has drained below its limit.
 
 9.5 Reset sweep
 ---------------

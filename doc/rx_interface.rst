@@ -741,12 +741,22 @@ data or the non-QoS class otherwise. ``FLUSHED`` descriptors are not counted
 otherwise. The counters are cleared by the reset sweep only.
 
 A write of ``CNT_SEL`` takes a copy of the row, which the ``CNT_*`` registers
-then read, and completes once the copy is taken. It takes 8 cycles or fewer
-when the input and the delivery port each leave at least one cycle in eight
-without an event, and otherwise waits for such cycles. The copy
-contains every event of a record or descriptor whose handshake was at least
-16 cycles before the write's completion, and none after it. A write with
-``TIDX`` above 8 or ``STA`` not below 1,024 is refused with ``PSLVERR``.
+then read, and completes once the copy is taken. The copy contains every
+event whose handshake was at least 16 cycles before the write's completion,
+and none whose handshake was after it. The handshake of a ``RECEIVED`` event
+is that of the record on its radio's receive port, and the handshake of
+every other counter's event is that of the descriptor on the delivery port.
+Whether a record counts in ``RECEIVED`` is decided at its handshake by the
+checks of section 5.1, the same checks that decide its ``INVALID`` status, so
+a write of ``NUM_STA`` or ``STA_EN`` has the same effect on both.
+
+The write completes within 8 cycles when no record was handed over and no
+descriptor left the delivery port from 16 cycles before its access phase.
+Under more traffic it can wait longer. Events are counted one per cycle for
+the records and one per cycle for the descriptors, a copy takes one of those
+cycles, and the copy waits while 16 or more record events, or 8 descriptor
+events, remain to be counted. A write with ``TIDX`` above 8 or ``STA`` not
+below 1,024 is refused with ``PSLVERR``.
 
 12. Performance
 ===============

@@ -39,13 +39,13 @@ module aud_rx_csr
     input  logic i_frag_cmd_done,
 
     // Events
-    input logic              i_rcv_valid,
-    input logic [ STA_W-1:0] i_rcv_sta,
-    input logic [TIDX_W-1:0] i_rcv_tidx,
-    input logic              i_bar_ignored,
-    input logic              i_rec_invalid,
-    input logic              i_dlv_valid,
-    input logic [     127:0] i_dlv_data,
+    input logic [N_RADIO-1:0]             i_rcv_valid,
+    input logic [N_RADIO-1:0][ STA_W-1:0] i_rcv_sta,
+    input logic [N_RADIO-1:0][TIDX_W-1:0] i_rcv_tidx,
+    input logic                           i_bar_ignored,
+    input logic                           i_rec_invalid,
+    input logic                           i_dlv_valid,
+    input logic [      127:0]             i_dlv_data,
 
     // Store occupancy
     input logic [SLOTN_W-1:0] i_free_slots,
@@ -687,11 +687,12 @@ module aud_rx_csr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tick_div_r != '0)
   else $error("aud_rx_csr: TICK_DIV is zero");
 
+  // A copy may wait for its issue while the counters are busy, but never
+  // after it
   a_copy_bounded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
-      snap_req_r
-  ) |-> ##[1:6] apb_state_r == APB_DONE)
-  else $error("aud_rx_csr: row copy took too long");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      snap_req_r && snap_ready |-> ##3 snap_done ##1 o_pready)
+  else $error("aud_rx_csr: row copy took too long after its issue");
 `endif
 
 endmodule

@@ -20,11 +20,11 @@ module aud_rx_csr_cnt
     output logic [ N_CNT-1:0][CNT_W-1:0] o_snapshot,
 
     // Received records and delivery beats
-    input logic              i_rcv_valid,
-    input logic [ STA_W-1:0] i_rcv_sta,
-    input logic [TIDX_W-1:0] i_rcv_tidx,
-    input logic              i_dlv_valid,
-    input dlv_t              i_dlv_data
+    input logic [N_RADIO-1:0]             i_rcv_valid,
+    input logic [N_RADIO-1:0][ STA_W-1:0] i_rcv_sta,
+    input logic [N_RADIO-1:0][TIDX_W-1:0] i_rcv_tidx,
+    input logic                           i_dlv_valid,
+    input dlv_t                           i_dlv_data
 );
 
   // ==========================================================================
@@ -34,6 +34,11 @@ module aud_rx_csr_cnt
   localparam int N_BEAT_CNT = N_CNT - 1;
   localparam int FIFO_DEPTH = 8;
   localparam int FIFO_CW = $clog2(FIFO_DEPTH + 1);
+  localparam int RCV_DEPTH = 32;
+  localparam int RCV_PW = $clog2(RCV_DEPTH);
+  localparam int RCV_CW = $clog2(RCV_DEPTH + 1);
+  localparam int RCV_COPY_MAX = 16;
+  localparam int PUSH_W = $clog2(N_RADIO + 1);
   localparam logic [TIDX_W-1:0] TIDX_NON_QOS = TIDX_W'(N_TID);
 
   // Beat counters in row order, as in the CNT_* registers after RECEIVED
@@ -67,18 +72,27 @@ module aud_rx_csr_cnt
     beat_t beat;
   } beat_stage_t;
 
+  function automatic logic [RCV_CW-1:0] count_ones(input logic [RCV_DEPTH-1:0] bits);
+    logic [RCV_CW-1:0] sums[RCV_DEPTH];
+    for (int i = 0; i < RCV_DEPTH; i++) sums[i] = RCV_CW'(bits[i]);
+    for (int width = RCV_DEPTH / 2; width >= 1; width = width / 2) begin
+      for (int i = 0; i < width; i++) sums[i] = sums[2*i] + sums[2*i+1];
+    end
+    return sums[0];
+  endfunction
+
   function automatic logic [CROW_W-1:0] row_of(input logic [STA_W-1:0] sta,
                                                input logic [TIDX_W-1:0] tidx);
     return CROW_W'({sta, 3'b000}) + CROW_W'(sta) + CROW_W'(tidx);
   endfunction
 
   // Input registers
-  logic               rcv_in_valid_r;
-  logic  [CROW_W-1:0] rcv_in_row_r;
-  logic               beat_in_valid_r;
-  beat_t              beat_in_r;
-  logic               beat_counted;
-  beat_t              beat_in;
+  logic  [N_RADIO-1:0]             rcv_in_valid_r;
+  logic  [N_RADIO-1:0][CROW_W-1:0] rcv_in_row_r;
+  logic                            beat_in_valid_r;
+  beat_t                           beat_in_r;
+  logic                            beat_counted;
+  beat_t                           beat_in;
 
   // FLUSHED and INVALID beats are not counted, but the skip that a flushed
   // MSDU carries is.
@@ -107,7 +121,7 @@ module aud_rx_csr_cnt
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rcv_in_valid_r  <= 1'b0;
+      rcv_in_valid_r  <= '0;
       beat_in_valid_r <= 1'b0;
     end else begin
       rcv_in_valid_r  <= i_rcv_valid;
@@ -116,8 +130,10 @@ module aud_rx_csr_cnt
   end
 
   always_ff @(posedge i_clk) begin
-    rcv_in_row_r <= row_of(i_rcv_sta, i_rcv_tidx);
-    beat_in_r    <= beat_in;
+    for (int r = 0; r < N_RADIO; r++) begin
+      rcv_in_row_r[r] <= row_of(i_rcv_sta[r], i_rcv_tidx[r]);
+    end
+    beat_in_r <= beat_in;
   end
 
   // ==========================================================================
@@ -125,31 +141,11 @@ module aud_rx_csr_cnt
   // ==========================================================================
 
   // Events wait here while a row copy takes the read ports for one cycle
-  logic                rcv_full;
-  logic                rcv_empty;
-  logic                rcv_pop;
-  logic  [ CROW_W-1:0] rcv_head;
-  logic  [FIFO_CW-1:0] rcv_count;
   logic                beat_full;
   logic                beat_empty;
   logic                beat_pop;
   beat_t               beat_head;
   logic  [FIFO_CW-1:0] beat_count;
-
-  aud_fifo #(
-      .DEPTH(FIFO_DEPTH),
-      .WIDTH(CROW_W)
-  ) u_rcv_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (rcv_in_valid_r),
-      .i_data (rcv_in_row_r),
-      .o_full (rcv_full),
-      .i_pop  (rcv_pop),
-      .o_data (rcv_head),
-      .o_empty(rcv_empty),
-      .o_count(rcv_count)
-  );
 
   aud_fifo #(
       .DEPTH(FIFO_DEPTH),
@@ -166,6 +162,62 @@ module aud_rx_csr_cnt
       .o_count(beat_count)
   );
 
+  // Received events enter up to three in a cycle, in radio order. The front
+  // ends hold at most 12 records and pass one per cycle, so the queue gains
+  // at most 13 entries after a copy or after it ran empty, and RCV_COPY_MAX
+  // plus that fits in RCV_DEPTH.
+  logic                             rcv_empty;
+  logic                             rcv_room;
+  logic                             rcv_pop;
+  logic [   CROW_W-1:0]             rcv_head;
+  logic [RCV_DEPTH-1:0]             rcv_used_r;
+  logic [RCV_DEPTH-1:0][CROW_W-1:0] rcv_slot_r;
+  logic [   RCV_PW-1:0]             rcv_head_r;
+  logic [   RCV_PW-1:0]             rcv_tail_r;
+  logic [   RCV_CW-1:0]             rcv_count_r;
+  logic [   RCV_PW-1:0]             rcv_tail_nxt;
+  logic [  N_RADIO-1:0][RCV_PW-1:0] rcv_push_slot;
+  logic [   PUSH_W-1:0]             rcv_push_count;
+
+  always_comb begin
+    rcv_tail_nxt   = rcv_tail_r;
+    rcv_push_count = '0;
+    for (int r = 0; r < N_RADIO; r++) begin
+      rcv_push_slot[r] = rcv_tail_nxt;
+      rcv_tail_nxt     = rcv_tail_nxt + RCV_PW'(rcv_in_valid_r[r]);
+      rcv_push_count   = rcv_push_count + PUSH_W'(rcv_in_valid_r[r]);
+    end
+  end
+
+  assign rcv_empty = rcv_count_r == '0;
+  assign rcv_room  = rcv_count_r < RCV_CW'(RCV_COPY_MAX);
+  assign rcv_head  = rcv_slot_r[rcv_head_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rcv_used_r  <= '0;
+      rcv_head_r  <= '0;
+      rcv_tail_r  <= '0;
+      rcv_count_r <= '0;
+    end else begin
+      for (int e = 0; e < RCV_DEPTH; e++) begin
+        if (rcv_pop && rcv_head_r == RCV_PW'(e)) rcv_used_r[e] <= 1'b0;
+        for (int r = 0; r < N_RADIO; r++) begin
+          if (rcv_in_valid_r[r] && rcv_push_slot[r] == RCV_PW'(e)) rcv_used_r[e] <= 1'b1;
+        end
+      end
+      if (rcv_pop) rcv_head_r <= rcv_head_r + 1'b1;
+      rcv_tail_r  <= rcv_tail_nxt;
+      rcv_count_r <= rcv_count_r + RCV_CW'(rcv_push_count) - RCV_CW'(rcv_pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int r = 0; r < N_RADIO; r++) begin
+      if (rcv_in_valid_r[r]) rcv_slot_r[rcv_push_slot[r]] <= rcv_in_row_r[r];
+    end
+  end
+
   // ==========================================================================
   // Issue
   // ==========================================================================
@@ -180,8 +232,8 @@ module aud_rx_csr_cnt
   beat_stage_t              beat_s1_r;
   beat_stage_t              beat_s2_r;
 
-  // A copy waits only while a queue is full, so no event is ever refused
-  assign snap_issue   = i_snap_valid && sweep_done_r && !rcv_full && !beat_full;
+  // A copy waits while a queue is full, so no event is ever refused
+  assign snap_issue   = i_snap_valid && sweep_done_r && rcv_room && !beat_full;
   assign o_snap_ready = snap_issue;
   assign rcv_pop      = sweep_done_r && !snap_issue && !rcv_empty;
   assign beat_pop     = sweep_done_r && !snap_issue && !beat_empty;
@@ -362,6 +414,24 @@ module aud_rx_csr_cnt
   // Row copy
   // ==========================================================================
 
+  // Received events still queued at the copy's issue are written after it,
+  // so the copy adds those of its row. The match is taken in the issue cycle
+  // and counted in the next.
+  logic [RCV_DEPTH-1:0] queued_match;
+  logic [RCV_DEPTH-1:0] queued_match_r;
+  logic [   RCV_CW-1:0] queued_count_r;
+
+  always_comb begin
+    for (int e = 0; e < RCV_DEPTH; e++) begin
+      queued_match[e] = rcv_used_r[e] && (rcv_slot_r[e] == i_snap_row);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    queued_match_r <= queued_match;
+    queued_count_r <= count_ones(queued_match_r);
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_snapshot  <= '0;
@@ -369,14 +439,14 @@ module aud_rx_csr_cnt
     end else begin
       o_snap_done <= rcv_s2_r.valid && rcv_s2_r.op == OP_SNAP;
       if (rcv_s2_r.valid && rcv_s2_r.op == OP_SNAP) begin
-        o_snapshot <= {beat_current, rcv_current};
+        o_snapshot <= {beat_current, rcv_current + CNT_W'(queued_count_r)};
       end
     end
   end
 
   logic unused;
 
-  assign unused = ^{rcv_count, beat_count, beat_s2_r.beat.inc[C_SKIPPED], i_dlv_data.addr,
+  assign unused = ^{beat_count, beat_s2_r.beat.inc[C_SKIPPED], i_dlv_data.addr,
                     i_dlv_data.reserved, i_dlv_data.radio, i_dlv_data.len, i_dlv_data.last,
                     i_dlv_data.first, i_dlv_data.retry, i_dlv_data.more, i_dlv_data.mgmt,
                     i_dlv_data.frag, i_dlv_data.seq, i_dlv_data.sta};
@@ -403,8 +473,23 @@ module aud_rx_csr_cnt
 
   a_no_event_before_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !sweep_done_r |-> !i_rcv_valid && !i_dlv_valid)
+      !sweep_done_r |-> i_rcv_valid == '0 && !i_dlv_valid)
   else $error("aud_rx_csr_cnt: event during the reset sweep");
+
+  a_rcv_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(rcv_count_r) + int'(rcv_push_count) <= RCV_DEPTH + int'(rcv_pop))
+  else $error("aud_rx_csr_cnt: received event queue overflow");
+
+  a_rcv_used :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+      rcv_used_r
+  ) == int'(rcv_count_r))
+  else $error("aud_rx_csr_cnt: received event queue entries out of step with its count");
+
+  a_rcv_head_used :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rcv_empty || rcv_used_r[rcv_head_r])
+  else $error("aud_rx_csr_cnt: received event queue head not in use");
 
   // Each value read for a row equals a model of the RAM updated at every
   // write, which checks the forwarding of both pipelines.

@@ -48,11 +48,11 @@ module aud_rx_in
     input logic [1:0] i_frag_last_done,
 
     // Events
-    output logic              o_rcv_valid,
-    output logic [ STA_W-1:0] o_rcv_sta,
-    output logic [TIDX_W-1:0] o_rcv_tidx,
-    output logic              o_bar_ignored,
-    output logic              o_rec_invalid
+    output logic [N_RADIO-1:0]             o_rcv_valid,
+    output logic [N_RADIO-1:0][ STA_W-1:0] o_rcv_sta,
+    output logic [N_RADIO-1:0][TIDX_W-1:0] o_rcv_tidx,
+    output logic                           o_bar_ignored,
+    output logic                           o_rec_invalid
 );
 
   // Reservations held by records between their decision and their disposal,
@@ -129,7 +129,10 @@ module aud_rx_in
         .o_rec_valid   (fe_valid[r]),
         .i_rec_pop     (fe_pop[r]),
         .o_rec         (fe_rec[r]),
-        .o_idle        (fe_idle[r])
+        .o_idle        (fe_idle[r]),
+        .o_rcv_valid   (o_rcv_valid[r]),
+        .o_rcv_sta     (o_rcv_sta[r]),
+        .o_rcv_tidx    (o_rcv_tidx[r])
     );
   end
 
@@ -327,9 +330,6 @@ module aud_rx_in
       .i_frag_ready    (i_frag_ready),
       .o_frag_rec      (o_frag_rec),
       .i_frag_last_done(i_frag_last_done),
-      .o_rcv_valid     (o_rcv_valid),
-      .o_rcv_sta       (o_rcv_sta),
-      .o_rcv_tidx      (o_rcv_tidx),
       .o_bar_ignored   (o_bar_ignored),
       .o_rec_invalid   (o_rec_invalid)
   );

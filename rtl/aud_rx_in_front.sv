@@ -40,7 +40,12 @@ module aud_rx_in_front
     output logic o_rec_valid,
     input  logic i_rec_pop,
     output rec_t o_rec,
-    output logic o_idle
+    output logic o_idle,
+
+    // Received event
+    output logic              o_rcv_valid,
+    output logic [ STA_W-1:0] o_rcv_sta,
+    output logic [TIDX_W-1:0] o_rcv_tidx
 );
 
   localparam int REC_DEPTH = 4;
@@ -199,6 +204,14 @@ module aud_rx_in_front
   end
 
   assign o_undecided = 2'(s1_valid_r) + 2'(s2_valid_r);
+
+  // Received event
+  // A valid MPDU is counted one cycle after its handshake, by the check
+  // that also decides its INVALID status, so the count never waits behind
+  // the arbiter.
+  assign o_rcv_valid = s1_valid_r && !s1_r.invalid && !s1_r.is_bar;
+  assign o_rcv_sta   = s1_r.desc.sta[STA_W-1:0];
+  assign o_rcv_tidx  = s1_r.desc.qos ? TIDX_W'(s1_r.desc.tid) : TIDX_W'(N_TID);
 
   // ==========================================================================
   // Agreement, reservation and update

@@ -30,11 +30,8 @@ module aud_rx_in_post
     input logic [1:0] i_frag_last_done,
 
     // Events
-    output logic              o_rcv_valid,
-    output logic [ STA_W-1:0] o_rcv_sta,
-    output logic [TIDX_W-1:0] o_rcv_tidx,
-    output logic              o_bar_ignored,
-    output logic              o_rec_invalid
+    output logic o_bar_ignored,
+    output logic o_rec_invalid
 );
 
   localparam int OUT_DEPTH = 4;
@@ -98,9 +95,6 @@ module aud_rx_in_post
   logic p1_record;
 
   assign p1_record     = p1_valid_r && !p1_r.is_cmd;
-  assign o_rcv_valid   = p1_record && !p1_r.is_bar && !p1_r.pass;
-  assign o_rcv_sta     = p1_r.desc.sta[STA_W-1:0];
-  assign o_rcv_tidx    = tidx_of(p1_r.desc.qos, p1_r.desc.tid);
   assign o_bar_ignored = p1_record && p1_r.is_bar && !p1_r.pass && !p1_r.agr;
   assign o_rec_invalid = p1_record && p1_r.pass;
 
@@ -417,9 +411,7 @@ module aud_rx_in_post
   else $error("aud_rx_in_post: record during the reset sweep");
 
   a_one_event :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {o_rcv_valid, o_bar_ignored, o_rec_invalid}
-  ))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({o_bar_ignored, o_rec_invalid}))
   else $error("aud_rx_in_post: two events for one record");
 
   a_lasts_owed :

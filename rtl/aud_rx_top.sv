@@ -83,9 +83,9 @@ module aud_rx_top
   logic                             frag_rec_valid;
   logic                             frag_rec_ready;
   rec_t                             frag_rec;
-  logic                             rcv_valid;
-  logic [STA_W-1:0]                 rcv_sta;
-  logic [TIDX_W-1:0]                rcv_tidx;
+  logic [N_RADIO-1:0]               rcv_valid;
+  logic [N_RADIO-1:0][STA_W-1:0]    rcv_sta;
+  logic [N_RADIO-1:0][TIDX_W-1:0]   rcv_tidx;
   logic                             bar_ignored;
   logic                             rec_invalid;
 
