@@ -165,7 +165,8 @@ take about three minutes on 2 jobs, most of it in ``rx_reo_random`` for row
 Rows 56 and 66 are waived as equivalent (section 7). Row 73 follows its
 line, which moved from 65 to 64 when the free list's cache was rebuilt, and
 rows 46, 48 and 62 follow theirs in ``aud_rx_score_ctx.sv``, each with its
-text unchanged. Row 75 survived its default test ``rx_top_traffic``,
+text unchanged. Rows 56, 61, 64, 66, 72 and 75 follow theirs in the input
+and counter units, also with their text unchanged. Row 75 survived its default test ``rx_top_traffic``,
 which sends no fragment, and ``rx_top_fragments`` kills it. Row 68 survived
 every test once the session pipeline ran multi-block operations in a step
 engine beside the pipeline, because its wrong read-ahead block now costs
@@ -514,7 +515,7 @@ design document gives it, and kills it.
      - killed
      -
    * - 56
-     - ``aud_rx_csr_cnt.sv:275``
+     - ``aud_rx_csr_cnt.sv:327``
      - ``stuck_reset``
      - ``rcv_hist1_valid_r <= 1'b0;``
      - ``rcv_hist1_valid_r <= 1'b1;``
@@ -554,7 +555,7 @@ design document gives it, and kills it.
      - killed
      -
    * - 61
-     - ``aud_rx_csr_cnt.sv:267``
+     - ``aud_rx_csr_cnt.sv:319``
      - ``swap_equality``
      - ``rcv_wr_en   = rcv_s2_r.valid && rcv_s2_r.op == OP_EVENT;``
      - ``rcv_wr_en   = rcv_s2_r.valid && rcv_s2_r.op != OP_EVENT;``
@@ -570,7 +571,7 @@ design document gives it, and kills it.
      - killed
      -
    * - 64
-     - ``aud_rx_in_front.sv:311``
+     - ``aud_rx_in_front.sv:324``
      - ``off_by_one``
      - ``(REC_CW + 1)'(rec_count);``
      - ``(REC_CW + 2)'(rec_count);``
@@ -586,7 +587,7 @@ design document gives it, and kills it.
      - killed
      -
    * - 66
-     - ``aud_rx_in.sv:188``
+     - ``aud_rx_in.sv:196``
      - ``off_by_one``
      - ``(resv_claimed <= (RESV_W + 2)'(RESV_MAX - N_RADIO));``
      - ``(resv_claimed <= (RESV_W + 3)'(RESV_MAX - N_RADIO));``
@@ -618,7 +619,7 @@ design document gives it, and kills it.
      - killed
      -
    * - 72
-     - ``aud_rx_in_post.sv:362``
+     - ``aud_rx_in_post.sv:363``
      - ``off_by_one``
      - ``assign frag_claims = (OUT_CW + 1)'(frag_count) + (OUT_CW + 1)'(p1_may_frag_r) +``
      - ``assign frag_claims = (OUT_CW + 2)'(frag_count) + (OUT_CW + 1)'(p1_may_frag_r) +``
@@ -642,7 +643,7 @@ design document gives it, and kills it.
      - killed
      -
    * - 75
-     - ``aud_rx_in_post.sv:325``
+     - ``aud_rx_in_post.sv:320``
      - ``stuck_reset``
      - ``lasts_sent_r <= '0;``
      - ``lasts_sent_r <= '1;``
