@@ -9,6 +9,8 @@ RX_ORDER_CASES = (
     ("record_before_msdu",  300,
      "the session pipeline grants a waiting group ahead of an older record of its session "
      "(sta 2 tid 6, OLD sn 4055 leaves after the MSDU sn 4057)"),
+    ("fragments_behind_mpdu",  300, ""),
+    ("fragments_behind_move",  300, ""),
 )
 
 RX_ORDER_TESTS = [

@@ -3,7 +3,9 @@
 # ============================================================================
 
 import cocotb
+from cocotb.triggers import Event
 
+from rx_model.records import OLD, WIN_SIZE
 from rx_tb.env import RxEnv
 
 # One test list entry per case selects its test with +case=NAME
@@ -119,3 +121,94 @@ async def record_before_msdu(dut):
         await env.drain(20000)
         check_order(env, [old, msdu[0]], f"{fillers} records ahead")
     await env.drain(20000)
+
+
+# ============================================================================
+# Fragments of the next sequence number behind an MPDU
+# ============================================================================
+
+BEHIND_STA       = 1
+BEHIND_TID       = 1
+BEHIND_WIN_CODE  = 1               # window 256
+BEHIND_FIRST     = 1000
+BEHIND_ROUNDS    = 60
+BEHIND_FRAGMENTS = (2, 5)
+BEHIND_OTHERS    = range(2, 8)     # stations of radios 0 and 2, without agreements
+BEHIND_GAP       = (0, 6)          # cycles between two records of radios 0 and 2
+BEHIND_READY     = 0.1
+MOVE_WIN_CODE    = 0               # window 64
+MOVE_PAST        = (0, 3)          # sequence numbers the window start passes the MSDU by
+
+
+async def others_traffic(env, radio, stations, done):
+    """Records of other stations, at random gaps, until done is set."""
+    sn = {sta: env.rng.randrange(4096) for sta in stations}
+    while not done.is_set():
+        sta = env.rng.choice(stations)
+        sn[sta] = (sn[sta] + 1) % 4096
+        await env.send(radio, env.mpdu(sta, env.rng.randrange(8), sn[sta]))
+        await env.cycles(env.rng.randint(*BEHIND_GAP) + 1)
+
+
+async def behind_run(env, rounds):
+    """Radio 1 hands over the records of rounds, radios 0 and 2 other stations meanwhile."""
+    done = Event()
+    others = list(BEHIND_OTHERS)
+    tasks = [cocotb.start_soon(others_traffic(env, radio, others[index::2], done))
+             for index, radio in enumerate((0, 2))]
+    session = [record for mpdu, msdu in rounds for record in [mpdu] + msdu]
+    sent = [env.send_nowait(1, record) for record in session]
+    await sent[-1].done.wait()
+    done.set()
+    for task in tasks:
+        await task
+    await env.drain(100000)
+    env.host_ready_prob = 1.0
+    return session
+
+
+@case("fragments_behind_mpdu")
+async def fragments_behind_mpdu(dut):
+    """Every MPDU n leaves before the fragments of n + 1, all before the window."""
+    env = RxEnv(dut, watchdog_cycles=400000)
+    await env.start()
+    await env.configure(num_sta=8, stations=range(1, 8), reo_timeout=0, defrag_timeout=0)
+    await env.agr_add(BEHIND_STA, BEHIND_TID, BEHIND_WIN_CODE, BEHIND_FIRST - 2100)
+    env.host_ready_prob = BEHIND_READY
+
+    rounds = []
+    for index in range(BEHIND_ROUNDS):
+        sn = BEHIND_FIRST + 2 * index
+        count = env.rng.randint(*BEHIND_FRAGMENTS)
+        rounds.append((env.mpdu(BEHIND_STA, BEHIND_TID, sn),
+                       env.fragments(BEHIND_STA, BEHIND_TID, sn + 1, count)))
+    session = await behind_run(env, rounds)
+    check_order(env, session, "MPDU and the fragments after it")
+    env.expect([(record, OLD) for record in session])
+    await env.check_counters(BEHIND_STA, BEHIND_TID)
+
+
+@case("fragments_behind_move")
+async def fragments_behind_move(dut):
+    """An MPDU moves the window past the MSDU of fragments handed over after it."""
+    env = RxEnv(dut, watchdog_cycles=400000)
+    await env.start()
+    await env.configure(num_sta=8, stations=range(1, 8), reo_timeout=0, defrag_timeout=0)
+    start = BEHIND_FIRST
+    await env.agr_add(BEHIND_STA, BEHIND_TID, MOVE_WIN_CODE, start)
+    win = WIN_SIZE[MOVE_WIN_CODE]
+    env.host_ready_prob = BEHIND_READY
+
+    # Each MPDU lands past the window, and the MSDU sits between the old and the new start
+    rounds = []
+    for _ in range(BEHIND_ROUNDS):
+        past = env.rng.randint(*MOVE_PAST)
+        sn = start + win + past
+        msdu_sn = start + env.rng.randint(0, past)
+        count = env.rng.randint(*BEHIND_FRAGMENTS)
+        rounds.append((env.mpdu(BEHIND_STA, BEHIND_TID, sn),
+                       env.fragments(BEHIND_STA, BEHIND_TID, msdu_sn, count)))
+        start = sn - win + 1
+    await behind_run(env, rounds)
+    env.expect([(record, OLD) for _, msdu in rounds for record in msdu])
+    await env.check_counters(BEHIND_STA, BEHIND_TID)
