@@ -75,7 +75,9 @@ The handshake and delivery cycles of every record are kept. An in-order
 frame, as defined in section 12 of the specification, must leave within 32
 cycles plus its backlog, which is the number of descriptors that leave at
 once, were handed over before it and have not left at its handshake.
-Releases of other sessions do not add to the bound.
+Releases of other sessions do not add to the bound. A frame whose own
+session has a release queued is not in order, while an earlier descriptor of
+its session that leaves at once counts in its backlog.
 ``RxEnv.check_latency`` applies the bound to chosen frames, and with
 ``RxEnv.latency_check`` set it applies to every in-order frame whose host
 was ready from its handshake to its delivery.

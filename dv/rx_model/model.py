@@ -650,7 +650,8 @@ class Model:
             ctx.unsure = True
 
     def quiet(self, row):
-        return not self.queues.get(row)
+        """No release of the session queued, which section 12 asks of an in-order frame."""
+        return not any(self.expected[addr].released for addr in self.queues.get(row, ()))
 
     # ========================================================================
     # Window
