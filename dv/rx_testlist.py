@@ -134,3 +134,11 @@ RX_TESTS += RX_SMALL_TESTS
 from rx_testlist_formal import RX_FORMAL_TESTS  # noqa: E402
 
 RX_TESTS += RX_FORMAL_TESTS
+
+# ============================================================================
+# Directed cases of latency, timeout and counter copy bounds
+# ============================================================================
+
+from rx_testlist_bounds import RX_BOUND_TESTS  # noqa: E402
+
+RX_TESTS += RX_BOUND_TESTS

@@ -1,0 +1,17 @@
+# ============================================================================
+# rx_testlist_bounds.py  Directed tests of latency, timeout and copy bounds
+# ============================================================================
+
+from rx_testlist import rx_top_test
+
+RX_LATENCY_CASES = (
+    ("own_moves", 300),
+    ("bar_moves", 300),
+    ("timeouts",  300),
+)
+
+RX_BOUND_TESTS = [
+    rx_top_test(f"rx_latency_{name}", "test_rx_latency_cases", seed=381 + index,
+                timeout=timeout, plusargs=(f"+case={name}",))
+    for index, (name, timeout) in enumerate(RX_LATENCY_CASES)
+]

@@ -1,0 +1,191 @@
+# ============================================================================
+# test_rx_latency_cases.py  In-order MPDUs behind window moves and timeouts
+# ============================================================================
+
+import cocotb
+from cocotb.triggers import Event
+
+from rx_model.records import SN_MOD, sn_add
+from rx_tb.env import IN_ORDER_LIMIT, RxEnv
+
+# One test list entry per case selects its test with +case=NAME
+SELECTED = cocotb.plusargs.get("case")
+
+
+def case(name):
+    return cocotb.test(skip=SELECTED not in (None, name))
+
+
+PROBE_STA = 1
+PROBE_TID = 0
+OTHER_STA = range(2, 32)
+FREE_STA  = range(40, 48)    # stations without agreements
+NUM_STA   = 48
+
+
+async def start_env(dut, **settings):
+    env = RxEnv(dut, watchdog_cycles=400000)
+    await env.start()
+    await env.configure(num_sta=NUM_STA, stations=range(1, NUM_STA), defrag_timeout=0,
+                        **settings)
+    env.host_ready_prob = 1.0
+    env.latency_check = True
+    return env
+
+
+async def free_traffic(env, radios, gap, done):
+    """At-once MPDUs of stations without agreements until done is set."""
+    sn = [env.rng.randrange(SN_MOD) for _ in FREE_STA]
+    while not done.is_set():
+        index = env.rng.randrange(len(FREE_STA))
+        sn[index] = sn_add(sn[index], 1)
+        radio = radios[index % len(radios)]
+        env.send_nowait(radio, env.mpdu(FREE_STA[index], 0, sn[index]))
+        await env.cycles(env.rng.randint(*gap))
+
+
+def report(env, name, probes):
+    """Worst latency against 32 cycles plus the at-once descriptors ahead, then the check."""
+    rows = []
+    for record in probes:
+        handshake, delivered = env.latencies[record.addr]
+        rows.append((delivered - handshake, env.backlogs.get(record.addr), record.sn))
+    worst = max(rows, key=lambda row: row[0] - (row[1] or 0))
+    over = [row for row in rows if row[1] is None or row[0] > IN_ORDER_LIMIT + row[1]]
+    env.log.info("%s: %d MPDUs at their window start, worst %d cycles with %s at-once"
+                 " descriptors ahead (sn %d), %d past the bound", name, len(rows), worst[0],
+                 worst[1], worst[2], len(over))
+    assert not over, (f"{name}: {len(over)} in-order MPDUs past 32 cycles plus the at-once"
+                      f" descriptors ahead (cycles, ahead, sn): {over[:6]}")
+
+
+# ============================================================================
+# Window moves of the probe's own session
+# ============================================================================
+
+OWN_ROUNDS = 16
+OWN_MOVES  = 4
+OWN_GAP    = (40, 200)
+
+
+@case("own_moves")
+async def own_moves(dut):
+    """Four frames each move the window by one and are held, then the start arrives."""
+    env = await start_env(dut, reo_timeout=0)
+    start = env.rng.randrange(SN_MOD)
+    await env.agr_add(PROBE_STA, PROBE_TID, 3, start)
+
+    probes = []
+    for _ in range(OWN_ROUNDS):
+        moves = [env.mpdu(PROBE_STA, PROBE_TID, sn_add(start, 1024 + index))
+                 for index in range(OWN_MOVES)]
+        probe = env.mpdu(PROBE_STA, PROBE_TID, sn_add(start, OWN_MOVES))
+        for record in moves + [probe]:
+            env.send_nowait(0, record)
+        await env.inputs_idle()
+        probes.append(probe)
+        start = sn_add(start, OWN_MOVES + 1)
+        await env.wait_cycles(env.rng.randint(*OWN_GAP))
+    await env.agr_del(PROBE_STA, PROBE_TID)
+    await env.drain(50000)
+    report(env, "own moves", probes)
+
+
+# ============================================================================
+# BlockAckReqs of other sessions ahead of the probe
+# ============================================================================
+
+BAR_ROUNDS = 8
+BAR_HELD   = 2
+BAR_MOVE   = (1024, 2047)
+BAR_FREE   = (2, 8)
+
+
+@case("bar_moves")
+async def bar_moves(dut):
+    """BlockAckReqs move 30 windows of 1,024 by 1,024 to 2,047 ahead of an in-order MPDU."""
+    env = await start_env(dut, reo_timeout=0)
+    probe_sn = env.rng.randrange(SN_MOD)
+    await env.agr_add(PROBE_STA, PROBE_TID, 0, probe_sn)
+    starts = {}
+    for sta in OTHER_STA:
+        starts[sta] = env.rng.randrange(SN_MOD)
+        await env.agr_add(sta, PROBE_TID, 3, starts[sta])
+
+    probes = []
+    done = Event()
+    background = cocotb.start_soon(free_traffic(env, (1, 2), BAR_FREE, done))
+    for _ in range(BAR_ROUNDS):
+        # Frames held ahead of each window start, then the moves and the probe
+        for sta in OTHER_STA:
+            for offset in env.rng.sample(range(1, 1024), BAR_HELD):
+                env.send_nowait(0, env.mpdu(sta, PROBE_TID, sn_add(starts[sta], offset)))
+        await env.inputs_idle()
+        await env.wait_cycles(200)
+        for sta in OTHER_STA:
+            starts[sta] = sn_add(starts[sta], env.rng.randint(*BAR_MOVE))
+            env.send_nowait(0, env.bar(sta, PROBE_TID, starts[sta]))
+        probe = env.mpdu(PROBE_STA, PROBE_TID, probe_sn)
+        probe_sn = sn_add(probe_sn, 1)
+        env.send_nowait(0, probe)
+        probes.append(probe)
+        await env.inputs_idle()
+        await env.wait_cycles(300)
+    done.set()
+    await background
+    await env.drain(50000)
+    report(env, "BlockAckReq moves", probes)
+
+
+# ============================================================================
+# Reorder timeouts of other sessions
+# ============================================================================
+
+TIMEOUT_TICK_DIV = 10
+TIMEOUT_TICKS    = 20
+TIMEOUT_SPACING  = 20         # cycles between the held frames, so between the timeouts
+TIMEOUT_WAVES    = 3
+TIMEOUT_PROBE    = (8, 24)
+TIMEOUT_FREE     = (4, 12)
+
+
+@case("timeouts")
+async def timeouts(dut):
+    """In-order MPDUs, every other one behind four moves of its own window, while reorder
+    timeouts of other sessions fire about every 20 cycles."""
+    reo = [0] + [TIMEOUT_TICKS] * 7
+    env = await start_env(dut, reo_timeout=reo, tick_div=TIMEOUT_TICK_DIV)
+    probe_sn = env.rng.randrange(SN_MOD)
+    await env.agr_add(PROBE_STA, PROBE_TID, 3, probe_sn)
+    starts = {}
+    for sta in OTHER_STA:
+        starts[sta] = env.rng.randrange(SN_MOD)
+        await env.agr_add(sta, 1, 0, starts[sta])
+
+    probes = []
+    done = Event()
+    background = cocotb.start_soon(free_traffic(env, (2,), TIMEOUT_FREE, done))
+    span = TIMEOUT_TICK_DIV * TIMEOUT_TICKS + TIMEOUT_SPACING * len(OTHER_STA) + 200
+    for _ in range(TIMEOUT_WAVES):
+        # One frame behind a gap in each session, then probes while they time out
+        first = env.cycle
+        for sta in OTHER_STA:
+            await env.send(1, env.mpdu(sta, 1, sn_add(starts[sta], 1)))
+            starts[sta] = sn_add(starts[sta], 2)
+            await env.cycles(TIMEOUT_SPACING - 1)
+        while env.cycle < first + span:
+            moves = OWN_MOVES if len(probes) % 2 else 0
+            for index in range(moves):
+                env.send_nowait(0, env.mpdu(PROBE_STA, PROBE_TID,
+                                            sn_add(probe_sn, 1024 + index)))
+            probe = env.mpdu(PROBE_STA, PROBE_TID, sn_add(probe_sn, moves))
+            probe_sn = sn_add(probe_sn, moves + 1)
+            await env.send(0, probe)
+            probes.append(probe)
+            await env.cycles(env.rng.randint(*TIMEOUT_PROBE))
+        await env.wait_cycles(400)
+    done.set()
+    await background
+    await env.agr_del(PROBE_STA, PROBE_TID)
+    await env.drain(50000)
+    report(env, "reorder timeouts", probes)
