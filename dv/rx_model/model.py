@@ -621,7 +621,7 @@ class Model:
         part = Part(rec, radio, cycle)
         if agr is not None:
             self.check_tentative(agr)
-            self.check_timeout_race(agr, cycle)
+            self.check_timeout_race(agr, cycle, None if rec.fragment else rec.sn)
         granted = self.reservation(cycle) if agr is not None or rec.fragment else True
 
         if rec.fragment:
@@ -746,7 +746,7 @@ class Model:
         latest = max(frame.hold_cycle + (reo + 1) * div, agr.skip_bound + div) + spread
         return frame, earliest, latest
 
-    def check_timeout_race(self, agr, cycle):
+    def check_timeout_race(self, agr, cycle, sn=None):
         """Apply the timeouts that must have fired before a request at this cycle."""
         while True:
             window = self.timeout_window(agr)
@@ -758,9 +758,17 @@ class Model:
             if cycle > latest and not self.stalled(earliest, cycle):
                 self.fire_timeout(agr, cycle)
                 continue
+            if sn is not None and self.after_held(agr, sn):
+                return
             raise RaceError(f"request for session {agr.sta}/{agr.tid} at cycle {cycle} races"
                             f" the reorder timeout of sn {frame.sn} (cycles {earliest} to"
                             f" {latest})")
+
+    def after_held(self, agr, sn):
+        """A frame past every held frame leaves DELIVERED in the same order whether the due
+        timeouts fire before it or after it, so it is taken as held."""
+        d = sn_dist(sn, agr.start)
+        return 0 < d < agr.win and all(sn_dist(held, agr.start) < d for held in agr.held)
 
     def fire_timeout(self, agr, cycle):
         frame = min(agr.held.values(), key=lambda msdu: sn_dist(msdu.sn, agr.start))
