@@ -15,3 +15,8 @@ RX_BOUND_TESTS = [
                 timeout=timeout, plusargs=(f"+case={name}",))
     for index, (name, timeout) in enumerate(RX_LATENCY_CASES)
 ]
+
+RX_BOUND_TESTS += [
+    rx_top_test(f"rx_timeout_chain{suffix}", "test_rx_timeout_chain", seed=seed, timeout=300)
+    for suffix, seed in (("", 391), ("_seed2", 392), ("_seed3", 393))
+]
