@@ -20,3 +20,9 @@ RX_BOUND_TESTS += [
     rx_top_test(f"rx_timeout_chain{suffix}", "test_rx_timeout_chain", seed=seed, timeout=300)
     for suffix, seed in (("", 391), ("_seed2", 392), ("_seed3", 393))
 ]
+
+RX_BOUND_TESTS += [
+    rx_top_test(f"rx_counter_copy{suffix}", "test_rx_counter_copy", seed=seed, timeout=600,
+                plusargs=(f"+ready={ready}",))
+    for suffix, seed, ready in (("", 401, 0.3), ("_seed2", 402, 0.3), ("_ready", 403, 1.0))
+]
