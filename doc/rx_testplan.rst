@@ -768,3 +768,80 @@ for the case.
    * - ``c_rx_reset_dlv_valid``
      - ``i_rst_n`` falls while ``o_dlv_tvalid`` is high
      - ``rx_top_reset``
+
+6. Directed cases of order and bounds
+=====================================
+
+The tests below hold the design to one rule each of the specification with
+a stimulus aimed at a case that random traffic reaches only rarely. Each
+module that holds several cases selects one with ``+case=NAME``. The
+reference model checks every descriptor, answer and register read as in the
+other tests, and the table below lists what each test checks beyond it.
+
+.. list-table:: Directed cases of order and bounds
+   :header-rows: 1
+   :widths: 24 44 32
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``rx_order_fragments_behind_mpdu``
+     - Station 1, TID 1, window 256 starting 2,100 before the frames. On
+       radio 1, 60 times an MPDU ``n`` followed at once by the 2 to 5
+       fragments of ``n + 1``. Radios 0 and 2 send frames of stations
+       without agreements, and the host is ready in 10% of cycles.
+     - Every record leaves as ``OLD``, and each MPDU before the fragments
+       handed over after it (section 6.6).
+   * - ``rx_order_fragments_behind_move``
+     - As above with a window of 64, where each MPDU lands 0 to 3 past the
+       window's end and the MSDU after it has a sequence number between
+       the old and the new window start
+     - Every such MSDU leaves as ``OLD``, because the window moved before
+       it was completed.
+   * - ``rx_latency_own_moves``
+     - Window 1,024, no reorder timeout, host always ready. On radio 0,
+       16 times four frames 1,024 to 1,027 past the start, each moving the
+       window by one and held, then the frame at the new start.
+     - Each frame at the start leaves within 32 cycles of its handshake
+       plus one per descriptor ahead that leaves at once (section 12).
+   * - ``rx_latency_bar_moves``
+     - Thirty sessions with windows of 1,024 hold two frames each, then
+       BlockAckReqs move each window by 1,024 to 2,047 on radio 0, followed
+       by an MPDU at the start of a window of 64. Radios 1 and 2 send
+       frames of stations without agreements. Eight rounds.
+     - The same bound for the probe and for every in-order frame of the
+       other radios
+   * - ``rx_latency_timeouts``
+     - ``TICK_DIV`` 10. Thirty sessions of TID 1 (20 ticks) hold one frame
+       behind a gap, handed over 20 cycles apart, so their timeouts fire
+       about every 20 cycles. Meanwhile MPDUs of a window of 1,024 (TID 0,
+       no timeout) arrive at its start, every other one behind four frames
+       that move the window by one each. Three waves.
+     - The same bound for every in-order frame
+   * - ``rx_timeout_chain``, ``_seed2``, ``_seed3``
+     - ``TICK_DIV`` 8, ``REO_TIMEOUT`` of 5 to 40 ticks by TID, 20
+       sessions. Each gets 1 to 3 runs of 1 to 4 frames behind gaps of 1
+       or 2 missing sequence numbers that are never sent. Host always
+       ready.
+     - Every gap, first or later, is skipped within ``REO_TIMEOUT + 1``
+       ticks plus ``4 x H + 64`` cycles of the handshake of the first frame
+       held behind it, ``H`` being the most sessions holding frames in
+       between (section 6.5). The worst lateness is logged.
+   * - ``rx_counter_copy``, ``_seed2``, ``_ready``
+     - Station 1, TID 3 on radio 1 with losses, resends, repeats, old
+       frames, jumps, BlockAckReqs and faulty fragments, while radios 0 and
+       2 send frames of other stations. The host is ready in 30% of cycles
+       (100% in ``_ready``). ``CNT_SEL`` is written for the row every 20 to
+       300 cycles and every counter is read after it.
+     - Each counter holds every event whose handshake was 16 cycles or more
+       before the write's completion and none after it (section 11).
+       ``RECEIVED`` is also counted from the testbench's own handshakes,
+       and the oldest record left out is logged.
+
+Later runs of a session in ``rx_timeout_chain`` arrive before its first gap
+can time out, because a run that meets a timeout of its session is a case
+the model does not decide. A frame past every held frame of its window is
+taken as held whether or not due timeouts fire first, because it leaves in
+the same place with the same status and ``SKIP`` either way. No frame of
+``rx_counter_copy`` is refused for lack of space at the full size, so its
+``NO_SPACE`` column is checked at zero only.
