@@ -69,9 +69,10 @@ RX_TESTS += [
                 random_init=True),
     rx_top_test("rx_top_reset", "test_rx_reset", seed=13, random_init=True),
     rx_top_test("rx_top_random", "test_rx_random", seed=14, timeout=900,
-                known_issue="an in-order MPDU leaves 55 cycles after its handshake, over 32 "
-                            "plus the frames ahead of it, after 33 cycles in the input unit and "
-                            "15 behind fragment chains read one descriptor every 3 cycles"),
+                known_issue="an in-order MPDU leaves 56 cycles after its handshake, over 32 "
+                            "plus the 19 frames ahead of it; another of 55 cycles spent 33 in "
+                            "the input unit and 15 behind fragment chains read one descriptor "
+                            "every 3 cycles"),
     rx_top_test("rx_top_random_seed2", "test_rx_random", seed=15, timeout=900,
                 random_init=True,
                 known_issue="an in-order MPDU leaves 57 cycles after its handshake, over 32 "

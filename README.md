@@ -369,12 +369,13 @@ Each line gives the issue and its reason. Tests marked as known issues in
 `dv/rx_testlist*.py` run in `make test` and are reported, but do not fail it.
 
 - `rx_top_random` and `rx_top_random_seed2` fail the in-order bound: an
-  in-order MPDU leaves 55 and 57 cycles after its handshake, against 32 plus
-  the descriptors due ahead of it (51 and 50). The session pipeline takes 7
-  of those cycles. The rest is spent in the input unit (33 and 22 cycles,
-  behind records of other radios and the order gate behind last fragments)
-  and in the delivery unit behind fragment chains, which it reads one
-  descriptor every 3 cycles because each link must return from the store
+  in-order MPDU leaves 56 and 57 cycles after its handshake, against 32 plus
+  the descriptors due ahead of it (51 and 50). On the first seed the time
+  was split on another MPDU, of 55 cycles against 51. The session pipeline
+  takes 7 of those cycles. The rest is spent in the input unit (33 and 22
+  cycles, behind records of other radios and the order gate behind last
+  fragments) and in the delivery unit behind fragment chains, which it reads
+  one descriptor every 3 cycles because each link must return from the store
   before the next read. The target test itself passes (`rx_target_latency`).
   This was the second attempt at the target, after the release queue was
   deepened to 36 entries and the session pipeline was changed to let other
