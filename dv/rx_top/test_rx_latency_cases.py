@@ -29,7 +29,6 @@ async def start_env(dut, **settings):
     await env.configure(num_sta=NUM_STA, stations=range(1, NUM_STA), defrag_timeout=0,
                         **settings)
     env.host_ready_prob = 1.0
-    env.latency_check = True
     return env
 
 
@@ -45,18 +44,29 @@ async def free_traffic(env, radios, gap, done):
 
 
 def report(env, name, probes):
-    """Worst latency against 32 cycles plus the at-once descriptors ahead, then the check."""
+    """Probes and every other in-order frame against 32 cycles plus the at-once
+    descriptors ahead of it, all checked before the test fails."""
     rows = []
     for record in probes:
         handshake, delivered = env.latencies[record.addr]
-        rows.append((delivered - handshake, env.backlogs.get(record.addr), record.sn))
-    worst = max(rows, key=lambda row: row[0] - (row[1] or 0))
-    over = [row for row in rows if row[1] is None or row[0] > IN_ORDER_LIMIT + row[1]]
-    env.log.info("%s: %d MPDUs at their window start, worst %d cycles with %s at-once"
-                 " descriptors ahead (sn %d), %d past the bound", name, len(rows), worst[0],
-                 worst[1], worst[2], len(over))
+        rows.append((delivered - handshake, env.backlogs.get(record.addr), record.sta, record.sn))
+    probe_addresses = {record.addr for record in probes}
+    for addr, backlog in env.backlogs.items():
+        if addr not in probe_addresses:
+            handshake, delivered = env.latencies[addr]
+            record = env.sent[addr]
+            rows.append((delivered - handshake, backlog, record.sta, record.sn))
+    over = [row for row in rows[:len(probes)] if row[1] is None]
+    over += [row for row in rows if row[1] is not None and row[0] > IN_ORDER_LIMIT + row[1]]
+    worst = max(rows[:len(probes)], key=lambda row: row[0] - (row[1] or 0))
+    worst_all = max(rows, key=lambda row: row[0] - (row[1] or 0))
+    env.log.info("%s: %d probes at their window start, worst %d cycles with %s at-once"
+                 " descriptors ahead (sta %d sn %d); %d in-order frames in all, worst %d"
+                 " cycles with %s ahead (sta %d sn %d); %d past the bound", name, len(probes),
+                 *worst, len(rows), *worst_all, len(over))
     assert not over, (f"{name}: {len(over)} in-order MPDUs past 32 cycles plus the at-once"
-                      f" descriptors ahead (cycles, ahead, sn): {over[:6]}")
+                      f" descriptors ahead, or not taken as in order (cycles, ahead, sta, sn):"
+                      f" {sorted(over, key=lambda row: -row[0])[:6]}")
 
 
 # ============================================================================
