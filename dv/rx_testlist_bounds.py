@@ -1,0 +1,28 @@
+# ============================================================================
+# rx_testlist_bounds.py  Directed tests of latency, timeout and copy bounds
+# ============================================================================
+
+from rx_testlist import rx_top_test
+
+RX_LATENCY_CASES = (
+    ("own_moves", 300),
+    ("bar_moves", 300),
+    ("timeouts",  300),
+)
+
+RX_BOUND_TESTS = [
+    rx_top_test(f"rx_latency_{name}", "test_rx_latency_cases", seed=381 + index,
+                timeout=timeout, plusargs=(f"+case={name}",))
+    for index, (name, timeout) in enumerate(RX_LATENCY_CASES)
+]
+
+RX_BOUND_TESTS += [
+    rx_top_test(f"rx_timeout_chain{suffix}", "test_rx_timeout_chain", seed=seed, timeout=300)
+    for suffix, seed in (("", 391), ("_seed2", 392), ("_seed3", 393))
+]
+
+RX_BOUND_TESTS += [
+    rx_top_test(f"rx_counter_copy{suffix}", "test_rx_counter_copy", seed=seed, timeout=600,
+                plusargs=(f"+ready={ready}",))
+    for suffix, seed, ready in (("", 401, 0.3), ("_seed2", 402, 0.3), ("_ready", 403, 1.0))
+]
