@@ -391,7 +391,10 @@ Each line gives the issue and its reason. Tests marked as known issues in
   (`rx_order_record_before_msdu`), because the session pipeline alternates
   its grants between records and completed MSDUs. Granting records first
   fixed the case but starved completed MSDUs in the unit testbench and
-  delayed a reorder timeout at reduced size, so it was taken back.
+  delayed a reorder timeout at reduced size, so it was taken back. In
+  `make test` the same order fault stops `rx_counter_copy_seed2`, where an
+  MSDU of sequence number 4020 leaves ahead of an `OLD` record of 4012,
+  before the test judges its counter copies.
 - While sessions hold frames with a reorder timeout set, the timeout sweep
   takes one pipeline slot in four, so the record rate is then below one per
   cycle. A frame past the window that moves it by one position costs about 9
