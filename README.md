@@ -395,6 +395,12 @@ Each line gives the issue and its reason. Tests marked as known issues in
   `make test` the same order fault stops `rx_counter_copy_seed2`, where an
   MSDU of sequence number 4020 leaves ahead of an `OLD` record of 4012,
   before the test judges its counter copies.
+- A write of `CNT_SEL` waits while 16 or more record events or 8 descriptor
+  events remain to be counted (section 11 of `doc/rx_interface.rst`). While
+  three radios keep the input full and the host takes every beat, the
+  counters never catch up and the write holds the register port until the
+  traffic ends. In `rx_top_counter_copy` (`make test`) such writes took up
+  to 1,404 cycles.
 - While sessions hold frames with a reorder timeout set, the timeout sweep
   takes one pipeline slot in four, so the record rate is then below one per
   cycle. A frame past the window that moves it by one position costs about 9
