@@ -75,8 +75,8 @@ module aud_rx_csr_cnt
   function automatic logic [RCV_CW-1:0] count_ones(input logic [RCV_DEPTH-1:0] bits);
     logic [RCV_CW-1:0] sums[RCV_DEPTH];
     for (int i = 0; i < RCV_DEPTH; i++) sums[i] = RCV_CW'(bits[i]);
-    for (int width = RCV_DEPTH / 2; width >= 1; width = width / 2) begin
-      for (int i = 0; i < width; i++) sums[i] = sums[2*i] + sums[2*i+1];
+    for (int level = 1; level <= RCV_PW; level++) begin
+      for (int i = 0; i < (RCV_DEPTH >> level); i++) sums[i] = sums[2*i] + sums[2*i+1];
     end
     return sums[0];
   endfunction
