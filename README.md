@@ -359,8 +359,8 @@ test and their reasons are in `doc/rx_testplan.rst`, section 3.
 | Gap skipped after its reorder timeout, up to 175 sessions holding frames | within one tick plus one sweep pass | 12 to 674 cycles after the timeout, at most 88% of the bound | `make test` (`rx_target_timeout`) |
 | Protocol models | no error | session model 293,724 states, pipeline model 1,524,956 states, no error | `make model` |
 | Line and branch coverage of the receive RTL, its tests on Verilator | 90% each, every cover point hit | 99.7% of lines, 99.6% of branches, all 34 cover points hit | `make coverage` |
-| Clock at the slow corner, full size, synthesis with a layout estimate | 480 MHz | met, +25 ps at 2,083 ps | `make synth` |
-| Cells, registers, area, full size | | 368,229 cells, 84,488 registers, 1,198,803 um^2 | `make synth` |
+| Clock at the slow corner, full size, synthesis with a layout estimate | 480 MHz | met, +7 ps at 2,083 ps | `make synth` |
+| Cells, registers, area, full size | | 368,326 cells, 85,122 registers, 1,199,319 um^2 | `make synth` |
 | RAM macros, full size | | 4,136 register files (128 x 64), 2 (64 x 64), 16 SRAM (256 x 32) | `make synth` |
 
 ### Aoudad-RX known issues
