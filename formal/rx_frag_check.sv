@@ -382,8 +382,8 @@ module rx_frag_check
   always_comb begin
     logic [2:0] ticket;
     desc_t      desc;
-    logic [$bits(desc_t)+SLOT_W+TIME_W-1:0] done;
-    logic [STA_W+TIDX_W+$bits(desc_t):0] waiting;
+    logic [LASTS_W+$bits(desc_t)+SLOT_W+TIME_W-1:0] done;
+    logic [STA_W+TIDX_W+LASTS_W+$bits(desc_t):0] waiting;
     logic in_ok;
 
     // the stage 2 match, forwarding included, is the set of contexts of its key

@@ -64,10 +64,11 @@ module aud_rx_frag
 
   // Record after the input, keyed by station and TIDX
   typedef struct packed {
-    logic              is_cmd;
-    logic [STA_W-1:0]  sta;
-    logic [TIDX_W-1:0] tidx;
-    desc_t             desc;
+    logic               is_cmd;
+    logic [STA_W-1:0]   sta;
+    logic [TIDX_W-1:0]  tidx;
+    logic [LASTS_W-1:0] lasts;
+    desc_t              desc;
   } op_t;
 
   typedef struct packed {
@@ -80,9 +81,10 @@ module aud_rx_frag
 
   // Completed MSDU waiting for its first-slot rewrite and the handshake
   typedef struct packed {
-    desc_t             desc;
-    logic [SLOT_W-1:0] slot;
-    logic [TIME_W-1:0] stamp;
+    logic [LASTS_W-1:0] lasts;
+    desc_t              desc;
+    logic [SLOT_W-1:0]  slot;
+    logic [TIME_W-1:0]  stamp;
   } done_t;
 
   typedef enum logic [2:0] {
@@ -134,6 +136,7 @@ module aud_rx_frag
     in_op.is_cmd = i_rec.is_cmd;
     in_op.sta    = i_rec.is_cmd ? i_rec.cmd.sta : i_rec.desc.sta[STA_W-1:0];
     in_op.tidx   = i_rec.desc.qos ? TIDX_W'(i_rec.desc.tid) : TIDX_NON_QOS;
+    in_op.lasts  = i_rec.lasts;
     in_op.desc   = i_rec.desc;
   end
 
@@ -536,13 +539,14 @@ module aud_rx_frag
   // The first fragment's descriptor is kept per context for the group
   // record. Reads and writes both go out one cycle after the step, so a
   // completion right after an open reads the new descriptor.
-  logic               ram_wr_en_r;
-  logic  [FCTX_W-1:0] ram_wr_index_r;
-  desc_t              ram_wr_desc_r;
-  desc_t              ram_rd_desc;
-  logic  [FCTX_W-1:0] ram_rd_index_r;
-  logic  [       2:0] fetch_valid_r;
-  logic  [SLOT_W-1:0] fetch_slot_r   [3];
+  logic                ram_wr_en_r;
+  logic  [ FCTX_W-1:0] ram_wr_index_r;
+  desc_t               ram_wr_desc_r;
+  desc_t               ram_rd_desc;
+  logic  [ FCTX_W-1:0] ram_rd_index_r;
+  logic  [        2:0] fetch_valid_r;
+  logic  [ SLOT_W-1:0] fetch_slot_r   [3];
+  logic  [LASTS_W-1:0] fetch_lasts_r  [3];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -561,6 +565,13 @@ module aud_rx_frag
     fetch_slot_r[0] <= ctx.first_slot;
     fetch_slot_r[1] <= fetch_slot_r[0];
     fetch_slot_r[2] <= fetch_slot_r[1];
+  end
+
+  // The group takes the order stamp of its last fragment
+  always_ff @(posedge i_clk) begin
+    fetch_lasts_r[0] <= s2_op_r.lasts;
+    fetch_lasts_r[1] <= fetch_lasts_r[0];
+    fetch_lasts_r[2] <= fetch_lasts_r[1];
   end
 
   aud_ram_1r1w #(
@@ -597,6 +608,7 @@ module aud_rx_frag
   assign o_last_done = 2'(grp_fire) +
       2'(s2_done && !s2_op_r.is_cmd && !s2_op_r.desc.more && act != ACT_COMPLETE);
 
+  assign done_in.lasts = fetch_lasts_r[2];
   assign done_in.desc = ram_rd_desc;
   assign done_in.slot = fetch_slot_r[2];
   assign done_in.stamp = i_now;
@@ -624,6 +636,7 @@ module aud_rx_frag
   // the arrival time that the session pipeline reads for a held MSDU.
   assign rewrite_req = !done_empty && !rewritten_r;
   assign o_grp_valid = !done_empty && rewritten_r;
+  assign o_grp.lasts = done_head.lasts;
   assign o_grp.desc  = done_head.desc;
   assign o_grp.slot  = done_head.slot;
   assign o_grp.resv  = 1'b1;

@@ -39,7 +39,6 @@ module aud_rx_in_post
 
   localparam int OUT_DEPTH = 4;
   localparam int OUT_CW = $clog2(OUT_DEPTH + 1);
-  localparam int LAST_W = 6;
   localparam int LAST_DRIFT = 16;
   localparam logic [TIDX_W-1:0] TIDX_NON_QOS = TIDX_W'(N_TID);
 
@@ -275,6 +274,23 @@ module aud_rx_in_post
   assign reo_push  = p2_valid_r && to_reo;
   assign frag_push = p2_valid_r && to_frag;
 
+  // Order stamp
+  logic [LASTS_W-1:0] lasts_sent_r;
+  rec_t               queued;
+
+  always_comb begin
+    queued       = out;
+    queued.lasts = lasts_sent_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lasts_sent_r <= '0;
+    end else begin
+      lasts_sent_r <= lasts_sent_r + LASTS_W'(frag_push && !out.is_cmd && !out.desc.more);
+    end
+  end
+
   aud_fifo #(
       .DEPTH(OUT_DEPTH),
       .WIDTH($bits(rec_t))
@@ -282,7 +298,7 @@ module aud_rx_in_post
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (reo_push),
-      .i_data (out),
+      .i_data (queued),
       .o_full (reo_full_unused),
       .i_pop  (o_reo_valid && i_reo_ready),
       .o_data (o_reo_rec),
@@ -297,7 +313,7 @@ module aud_rx_in_post
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (frag_push),
-      .i_data (out),
+      .i_data (queued),
       .o_full (frag_full_unused),
       .i_pop  (o_frag_valid && i_frag_ready),
       .o_data (o_frag_rec),
@@ -309,53 +325,34 @@ module aud_rx_in_post
 
   // Order behind last fragments
   // The MSDU that a last fragment may complete reaches the session pipeline
-  // through the fragment unit, which takes longer than the direct path. Each
-  // record for the session pipeline is stamped with the count of last
-  // fragments sent before it, and leaves only once the fragment unit has
-  // settled that many, by a handover of the MSDU or by a discard.
-  logic [LAST_W-1:0] lasts_sent_r;
-  logic [LAST_W-1:0] lasts_done_r;
-  logic [LAST_W-1:0] stamp_head;
-  logic [LAST_W-1:0] lasts_ahead;
-  logic              stamp_full_unused;
-  logic              stamp_empty_unused;
-  logic [OUT_CW-1:0] stamp_count_unused;
+  // through the fragment unit, which takes longer than the direct path. A
+  // record for the session pipeline leaves only once the fragment unit has
+  // settled the last fragments of its stamp, by a handover of the MSDU or by
+  // a discard.
+  logic [LASTS_W-1:0] lasts_done_r;
+  logic [LASTS_W-1:0] stamp_head;
+  logic [LASTS_W-1:0] lasts_ahead;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      lasts_sent_r <= '0;
       lasts_done_r <= '0;
     end else begin
-      lasts_sent_r <= lasts_sent_r + LAST_W'(frag_push && !out.is_cmd && !out.desc.more);
-      lasts_done_r <= lasts_done_r + LAST_W'(i_frag_last_done);
+      lasts_done_r <= lasts_done_r + LASTS_W'(i_frag_last_done);
     end
   end
 
-  aud_fifo #(
-      .DEPTH(OUT_DEPTH),
-      .WIDTH(LAST_W)
-  ) u_stamp_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (reo_push),
-      .i_data (lasts_sent_r),
-      .o_full (stamp_full_unused),
-      .i_pop  (o_reo_valid && i_reo_ready),
-      .o_data (stamp_head),
-      .o_empty(stamp_empty_unused),
-      .o_count(stamp_count_unused)
-  );
+  assign stamp_head  = o_reo_rec.lasts;
 
   // Last fragments still owed ahead of the head record. The count settled
   // can pass the stamp, which makes the difference negative.
   assign lasts_ahead = stamp_head - lasts_done_r;
 
-  assign o_reo_valid = !reo_empty && (lasts_ahead == '0 || lasts_ahead[LAST_W-1]);
+  assign o_reo_valid = !reo_empty && (lasts_ahead == '0 || lasts_ahead[LASTS_W-1]);
 
   // Fragments stop while LAST_DRIFT last fragments have passed a waiting
   // head record. Settled ones can leave alone while the session pipeline
   // stalls, and the sign test needs the counts within half their range.
-  logic [LAST_W-1:0] lasts_past_head;
+  logic [LASTS_W-1:0] lasts_past_head;
 
   assign lasts_past_head = lasts_sent_r - stamp_head;
 
@@ -370,7 +367,7 @@ module aud_rx_in_post
       (OUT_CW + 1)'(p2_may_frag_r);
   assign o_reo_room = reo_claims < (OUT_CW + 1)'(OUT_DEPTH);
   assign o_frag_room = frag_claims < (OUT_CW + 1)'(OUT_DEPTH)
-      && (reo_empty || lasts_past_head < LAST_W'(LAST_DRIFT));
+      && (reo_empty || lasts_past_head < LASTS_W'(LAST_DRIFT));
   assign o_frag_empty = frag_empty && !p1_may_frag_r && !p2_may_frag_r;
 
   // ==========================================================================
@@ -378,7 +375,7 @@ module aud_rx_in_post
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  logic [LAST_W-1:0] lasts_owed;
+  logic [LASTS_W-1:0] lasts_owed;
 
   assign lasts_owed = lasts_sent_r - lasts_done_r;
 
@@ -423,12 +420,12 @@ module aud_rx_in_post
   else $error("aud_rx_in_post: two events for one record");
 
   a_lasts_owed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !lasts_owed[LAST_W-1])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !lasts_owed[LASTS_W-1])
   else $error("aud_rx_in_post: last fragments settled before they were sent");
 
   a_lasts_past_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !reo_empty |-> !lasts_past_head[LAST_W-1])
+      !reo_empty |-> !lasts_past_head[LASTS_W-1])
   else $error("aud_rx_in_post: last fragments half the count range past the head record");
 
   a_pass_to_reo :

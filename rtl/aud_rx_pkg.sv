@@ -75,6 +75,7 @@ package aud_rx_pkg;
   localparam int TICKDIV_W = 16;
   localparam int CNT_W     = 32;
   localparam int SKIP_W    = 12;
+  localparam int LASTS_W   = 6;  // order stamp, last fragments counted at the input
 
   localparam int SN_MOD       = 1 << SN_W;
   localparam int SN_HALF      = SN_MOD / 2;
@@ -226,16 +227,18 @@ package aud_rx_pkg;
 
   // Record after arbitration, to the session pipeline or the fragment unit.
   // A record with pass set leaves at once with the given status. resv tells
-  // that one slot and one page were reserved for it at its handshake.
+  // that one slot and one page were reserved for it at its handshake. lasts
+  // is the number of last fragments sent to the fragment unit before it.
   typedef struct packed {
-    logic    is_cmd;
-    cmd_t    cmd;
-    logic    is_bar;
-    desc_t   desc;
-    logic    pass;
-    status_e status;
-    logic    agr;
-    logic    resv;
+    logic [LASTS_W-1:0] lasts;
+    logic               is_cmd;
+    cmd_t               cmd;
+    logic               is_bar;
+    desc_t              desc;
+    logic               pass;
+    status_e            status;
+    logic               agr;
+    logic               resv;
   } rec_t;
 
   // Scoreboard update at a radio's input handshake
@@ -248,11 +251,12 @@ package aud_rx_pkg;
   } sb_upd_t;
 
   // Completed MSDU from the fragment unit: first fragment's descriptor and
-  // slot, and the page reservation of the last fragment
+  // slot, and the order stamp and page reservation of the last fragment
   typedef struct packed {
-    desc_t             desc;
-    logic [SLOT_W-1:0] slot;
-    logic              resv;
+    logic [LASTS_W-1:0] lasts;
+    desc_t              desc;
+    logic [ SLOT_W-1:0] slot;
+    logic               resv;
   } grp_t;
 
   // Direct delivery entry. With stored set the descriptors are read from the

@@ -52,7 +52,7 @@ module aud_rx_reo_issue
   logic                       grant_grp;
   logic                       grant_check;
   logic                       grant_park;
-  logic                       prefer_grp_r;
+  logic                       grp_first;
   logic [$clog2(CHECK_GAP):0] check_wait_r;
   logic                       check_due;
   logic [          TID_W-1:0] sta_tid_r;
@@ -118,6 +118,16 @@ module aud_rx_reo_issue
   // Grants
   // ==========================================================================
 
+  // Record and group by order stamp
+  // A group goes first when its last fragment passed the input ahead of the
+  // record, and a tie goes to the record. The input unit holds the stamps of
+  // the two heads within 32 of each other, so the sign of the difference
+  // orders them.
+  logic [LASTS_W-1:0] stamp_diff;
+
+  assign stamp_diff = i_grp.lasts - i_rec.lasts;
+  assign grp_first  = stamp_diff[LASTS_W-1];
+
   always_comb begin
     grant_rec   = 1'b0;
     grant_grp   = 1'b0;
@@ -130,7 +140,7 @@ module aud_rx_reo_issue
         grant_check = 1'b1;
       end else if (park_count_r != '0 && !i_engine) begin
         grant_park = 1'b1;
-      end else if (i_rec_valid && (!i_grp_valid || !prefer_grp_r || sta_tid_r != '0)) begin
+      end else if (i_rec_valid && (!i_grp_valid || !grp_first || sta_tid_r != '0)) begin
         grant_rec = 1'b1;
       end else if (i_grp_valid) begin
         grant_grp = 1'b1;
@@ -142,14 +152,8 @@ module aud_rx_reo_issue
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      prefer_grp_r <= 1'b0;
       check_wait_r <= '0;
     end else begin
-      if (grant_rec) begin
-        prefer_grp_r <= 1'b1;
-      end else if (grant_grp) begin
-        prefer_grp_r <= 1'b0;
-      end
       // Cycles since the last check, so a check fetched late still goes
       // out within CHECK_GAP of the one before
       if (grant_check) begin

@@ -13,6 +13,7 @@ STA_W = 1
 CMD_AGR_ADD, CMD_AGR_DEL, CMD_STA_DEL = 1, 2, 3
 ST_INVALID = 6
 WINDOWS = (64, 256, 512, 1024)
+LASTS_W = 6
 PHASES = 24
 PHASE_CYCLES = 1500
 
@@ -126,6 +127,8 @@ async def run_sessions(dut):
     dut.i_rst_n.value = 1
 
     slot_w = len(dut.i_slot_free)
+    rec_w = len(dut.i_rec)
+    grp_w = len(dut.i_grp)
     sess_w = len(dut.cmd_sess)
     sessions = Sessions()
     record = None
@@ -133,6 +136,9 @@ async def run_sessions(dut):
     group = None
     group_ready = 0
     group_slot = None
+    # order stamps in the top field count the groups offered, so that of a
+    # record and a group the one offered first is taken first
+    groups_offered = 0
     delivered = []
     pending = []
     now = 0
@@ -181,6 +187,8 @@ async def run_sessions(dut):
                         room = bit(dut.slot_room) and bit(dut.page_room)
                         resv = int(sessions.agr[tid] and room and random.random() < 0.95)
                         record = rec_bits(desc_bits(tid, sessions.frame_sn(tid)), resv=resv)
+                if record is not None:
+                    record |= (groups_offered % (1 << LASTS_W)) << (rec_w - LASTS_W)
             dut.i_rec_valid.value = int(record is not None)
             dut.i_rec.value = record or 0
 
@@ -192,6 +200,8 @@ async def run_sessions(dut):
                 if group_slot is not None and bit(dut.page_room):
                     tid = random.randrange(N_TID)
                     group = grp_bits(tid, sessions.frame_sn(tid), group_slot, slot_w)
+                    group |= (groups_offered % (1 << LASTS_W)) << (grp_w - LASTS_W)
+                    groups_offered += 1
                     group_slot = None
                     seen["groups"] += 1
                 elif (group_slot is None and random.random() < 0.05 and bit(dut.grp_slot_valid)

@@ -24,6 +24,7 @@ SLOT_W = 9
 PAGE_W = 7
 TIME_W = 16
 PAGE_POS = 64
+LASTS_W = 6
 
 CMD_AGR_ADD = 1
 CMD_AGR_DEL = 2
@@ -67,9 +68,9 @@ class Layout:
 DESC = Layout(("addr", 40), ("len", 14), ("radio", 2), ("retry", 1), ("more", 1), ("mgmt", 1),
               ("qos", 1), ("tid", 3), ("sta", 10), ("frag", 4), ("seq", 12))
 CMD = Layout(("op", 2), ("sta", STA_W), ("tid", 3), ("win", 2), ("ssn", 12))
-REC = Layout(("is_cmd", 1), ("cmd", CMD.width), ("is_bar", 1), ("desc", DESC.width), ("pass_", 1),
-             ("status", 3), ("agr", 1), ("resv", 1))
-GRP = Layout(("desc", DESC.width), ("slot", SLOT_W), ("resv", 1))
+REC = Layout(("lasts", LASTS_W), ("is_cmd", 1), ("cmd", CMD.width), ("is_bar", 1),
+             ("desc", DESC.width), ("pass_", 1), ("status", 3), ("agr", 1), ("resv", 1))
+GRP = Layout(("lasts", LASTS_W), ("desc", DESC.width), ("slot", SLOT_W), ("resv", 1))
 DIR = Layout(("desc", DESC.width), ("stored", 1), ("slot", SLOT_W), ("status", 3), ("skip", 12),
              ("agr", 1), ("sess", SESS_W))
 REL = Layout(("sess", SESS_W), ("status", 3), ("expect_sn", 12), ("mask", PAGE_POS),
@@ -114,6 +115,8 @@ class Bench:
         self.grp_item = None
         self.recs = deque()
         self.grps = deque()
+        # order stamps as the input unit gives them: groups offered so far
+        self.grps_offered = 0
 
         # output side
         self.dir_ready_rate = 1.0
@@ -296,6 +299,10 @@ class Bench:
         self.frees.extend(self.hoarded)
         self.hoarded = []
 
+    def stamp(self, layout):
+        """Order stamp in the top field: of a record and a group, the one offered first wins."""
+        return (self.grps_offered % (1 << LASTS_W)) << (layout.width - LASTS_W)
+
     def reserve(self, wanted):
         """Reservation of one slot and one page, refused near the end of either."""
         if wanted is not None:
@@ -332,7 +339,7 @@ class Bench:
                 rec_item = self.recs.popleft()
                 rec_item["resv"] = self.reserve(rec_item["resv"]) if rec_item["counts"] else False
                 self.reserved += int(rec_item["resv"])
-                rec_item["word"] = rec_item["build"](rec_item["resv"])
+                rec_item["word"] = rec_item["build"](rec_item["resv"]) | self.stamp(REC)
                 self.sent_cycle.setdefault(rec_item["frame"], self.cycle)
             dut.i_rec_valid.value = int(rec_item is not None)
             if rec_item is not None:
@@ -369,7 +376,9 @@ class Bench:
                 word = desc_word(grp_item["frame"], grp_item["sta"], grp_item["tid"],
                                  grp_item["seq"])
                 self.slot_desc[slot] = DESC.unpack(word)
-                grp_item["word"] = GRP.pack(desc=word, slot=slot, resv=int(grp_item["resv"]))
+                grp_item["word"] = GRP.pack(desc=word, slot=slot, resv=int(grp_item["resv"])) \
+                    | self.stamp(GRP)
+                self.grps_offered += 1
             dut.i_grp_valid.value = int(grp_item is not None)
             if grp_item is not None:
                 dut.i_grp.value = grp_item["word"]
