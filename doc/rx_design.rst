@@ -375,15 +375,17 @@ copy after the arbiter is kept.
 -------------------------------
 
 A complete MSDU reaches the session pipeline through the fragment unit, which
-takes longer than the direct path. A record for the session pipeline is
-therefore stamped as it enters its output queue with the number of last
-fragments (``MORE`` clear) sent to the fragment queue before it. It is offered
-on ``o_reo_valid`` only when ``i_frag_last_done`` has counted at least that
-many as settled. The fragment unit settles a last fragment when its MSDU is
-taken on the group port, or when the fragment leaves on its own, and it
-settles them in the order in which they arrive (8.1). A record that is offered
-while a group waits is therefore always older than the group, and the session
-pipeline must take the record first.
+takes longer than the direct path. Every record is therefore stamped as it
+enters its output queue with the number of last fragments (``MORE`` clear)
+sent to the fragment queue before it, in the field ``lasts`` of ``rec_t``,
+and a completed MSDU carries the stamp of its last fragment in ``grp_t``. A
+record for the session pipeline is offered on ``o_reo_valid`` only when
+``i_frag_last_done`` has counted at least its stamp as settled. The fragment
+unit settles a last fragment when its MSDU is taken on the group port, or
+when the fragment leaves on its own, and it settles them in the order in
+which they arrive (8.1). A record that is offered while a group waits is
+therefore older than the group, and the session pipeline takes the older of
+the two by their stamps (5.1).
 
 The counts are 6 bits wide and the gate tests the sign of their difference.
 Last fragments that leave on their own keep settling while the head record
@@ -471,9 +473,16 @@ entries, so that the follow-up of the operation leaving the decide stage
 always finds room. The operations in the engine and queued for it count as
 entries, because their follow-ups come when they are done. A parked find
 (section 5.6) goes first while the engine is idle, then a due sweep check,
-then records and groups in turn. A station delete stays at the head of
+then a record or a group. A station delete stays at the head of
 ``i_rec`` for eight cycles and puts one delete per TID into the buffer, with
 no group between them.
+
+A record and a group are ordered by the stamp ``lasts`` that each carries
+(section 4.4). The group is granted when its stamp is below the record's, and
+the record otherwise, which gives a tie to the record. The input unit keeps
+the two stamps within 32 of each other, and the sign of their 6-bit
+difference decides. Each stream waits only for the entries of the other that
+were handed over before it.
 
 5.2 Stages
 ----------
@@ -1177,8 +1186,8 @@ When the last fragment is linked, the descriptor of fragment 0 is read from
 the context RAM and the completion waits in a four-entry FIFO. The first slot
 is then written to the store again with the ``TIME`` of completion, because
 the session pipeline reads that time as the arrival of a held MSDU. After the
-write ``grp_t`` is offered with ``resv`` set. Stage 2 stalls while four
-completions are in flight.
+write ``grp_t`` is offered with ``resv`` set and with the stamp ``lasts`` of
+the last fragment. Stage 2 stalls while four completions are in flight.
 
 Stage 1 and these second writes share the descriptor write port, and the
 second writes go first. A write that is offered and not taken is held

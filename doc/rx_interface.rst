@@ -475,7 +475,9 @@ descriptors of different sessions is free. Invalid records, and fragments
 that leave a defragmentation context on their own or as a discarded context
 (status ``DUPLICATE``, ``DEFRAG_ERROR`` or ``FLUSHED`` in section 7), leave in
 an order that is free with respect to every other descriptor. A complete
-MSDU made of fragments keeps its place among the records of its session.
+MSDU made of fragments keeps its place among the records of its session. It
+is processed in the place of its last fragment, after the session's records
+processed before that fragment and ahead of those processed after it.
 
 7. Fragments
 ============
