@@ -165,7 +165,10 @@ take about three minutes on 2 jobs, most of it in ``rx_reo_random`` for row
 Rows 56 and 66 are waived as equivalent (section 7). Row 73 follows its
 line, which moved from 65 to 64 when the free list's cache was rebuilt, and
 rows 46, 48 and 62 follow theirs in ``aud_rx_score_ctx.sv``, each with its
-text unchanged. Row 75 survived its default test ``rx_top_traffic``,
+text unchanged. Rows 50, 51, 54, 57 and 65 in ``aud_rx_frag.sv`` and rows
+72 and 75 in ``aud_rx_in_post.sv`` follow their lines, which moved when
+records and completed MSDUs gained their order stamp, each with its text
+unchanged. Row 75 survived its default test ``rx_top_traffic``,
 which sends no fragment, and ``rx_top_fragments`` kills it. Row 68 survived
 every test once the session pipeline ran multi-block operations in a step
 engine beside the pipeline, because its wrong read-ahead block now costs
@@ -466,7 +469,7 @@ design document gives it, and kills it.
      - killed
      -
    * - 50
-     - ``aud_rx_frag.sv:633``
+     - ``aud_rx_frag.sv:646``
      - ``invert_condition``
      - ``if (!i_rst_n) begin``
      - ``if (!(!i_rst_n)) begin``
@@ -474,7 +477,7 @@ design document gives it, and kills it.
      - killed
      -
    * - 51
-     - ``aud_rx_frag.sv:220``
+     - ``aud_rx_frag.sv:223``
      - ``invert_condition``
      - ``if (in_pop) begin``
      - ``if (!(in_pop)) begin``
@@ -498,7 +501,7 @@ design document gives it, and kills it.
      - killed
      -
    * - 54
-     - ``aud_rx_frag.sv:269``
+     - ``aud_rx_frag.sv:272``
      - ``off_by_one``
      - ``for (int i = 0; i < N_FCTX; i++) begin``
      - ``for (int i = 1; i < N_FCTX; i++) begin``
@@ -522,7 +525,7 @@ design document gives it, and kills it.
      - waived
      - Equivalent, see section 7
    * - 57
-     - ``aud_rx_frag.sv:167``
+     - ``aud_rx_frag.sv:170``
      - ``drop_term``
      - ``assign in_pop          = head_ready && s1_accept;``
      - ``assign in_pop          = head_ready;``
@@ -578,7 +581,7 @@ design document gives it, and kills it.
      - waived
      - Equivalent, see section 7
    * - 65
-     - ``aud_rx_frag.sv:471``
+     - ``aud_rx_frag.sv:474``
      - ``off_by_one``
      - ``for (int i = 0; i < N_FCTX; i++) begin``
      - ``for (int i = 1; i < N_FCTX; i++) begin``
@@ -618,7 +621,7 @@ design document gives it, and kills it.
      - killed
      -
    * - 72
-     - ``aud_rx_in_post.sv:362``
+     - ``aud_rx_in_post.sv:366``
      - ``off_by_one``
      - ``assign frag_claims = (OUT_CW + 1)'(frag_count) + (OUT_CW + 1)'(p1_may_frag_r) +``
      - ``assign frag_claims = (OUT_CW + 2)'(frag_count) + (OUT_CW + 1)'(p1_may_frag_r) +``
@@ -642,7 +645,7 @@ design document gives it, and kills it.
      - killed
      -
    * - 75
-     - ``aud_rx_in_post.sv:325``
+     - ``aud_rx_in_post.sv:288``
      - ``stuck_reset``
      - ``lasts_sent_r <= '0;``
      - ``lasts_sent_r <= '1;``
