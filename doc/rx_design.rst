@@ -384,8 +384,8 @@ record for the session pipeline is offered on ``o_reo_valid`` only when
 unit settles a last fragment when its MSDU is taken on the group port, or
 when the fragment leaves on its own, and it settles them in the order in
 which they arrive (8.1). A record that is offered while a group waits is
-therefore older than the group, and the session pipeline takes the older of
-the two by their stamps (5.1).
+therefore older than the group, which an assertion of ``aud_rx_top`` checks,
+and the session pipeline takes the older of the two by their stamps (5.1).
 
 The counts are 6 bits wide and the gate tests the sign of their difference.
 Last fragments that leave on their own keep settling while the head record

@@ -449,4 +449,21 @@ module aud_rx_top
       .i_free_pages     (free_pages)
   );
 
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // The input unit offers a record only once the last fragments before it
+  // have settled, so a completed MSDU that waits beside it is never older
+  logic [LASTS_W-1:0] group_lead;
+
+  assign group_lead = grp.lasts - reo_rec.lasts;
+
+  a_record_not_younger :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      reo_rec_valid && grp_valid |-> !group_lead[LASTS_W-1])
+  else $error("aud_rx_top: record offered beside an older completed MSDU");
+`endif
+
 endmodule
