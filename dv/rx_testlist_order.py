@@ -6,9 +6,7 @@ from rx_testlist import rx_top_test
 
 RX_ORDER_CASES = (
     ("discard_beside_last", 300, ""),
-    ("record_before_msdu",  300,
-     "the session pipeline grants a waiting group ahead of an older record of its session "
-     "(sta 2 tid 6, OLD sn 4055 leaves after the MSDU sn 4057)"),
+    ("record_before_msdu",  300, ""),
     ("fragments_behind_mpdu",  300, ""),
     ("fragments_behind_move",  300, ""),
 )

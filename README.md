@@ -383,15 +383,10 @@ Each line gives the issue and its reason. Tests marked as known issues in
 - Reorder timeouts can be seen after their bound while the session
   pipeline's step engine moves other sessions' windows, because the find
   that makes a session's next held frame known is parked until the engine is
-  idle. `rx_small_s256_p16` sees one 111 cycles late and
-  `rx_small_s512_p32_seed41` one 2 cycles late. Both passed until due
-  timeout checks were given priority over parked finds, which the proof of
-  the timeout sweep's grant bound needed, and the finds then wait longer.
-- A completed MSDU can leave ahead of an older record of its own session
-  (`rx_order_record_before_msdu`), because the session pipeline alternates
-  its grants between records and completed MSDUs. Granting records first
-  fixed the case but starved completed MSDUs in the unit testbench and
-  delayed a reorder timeout at reduced size, so it was taken back.
+  idle. `rx_small_s256_p16` sees one 38 cycles late in `make test`. It
+  passed until due timeout checks were given priority over parked finds,
+  which the proof of the timeout sweep's grant bound needed, and the finds
+  then wait longer.
 - While sessions hold frames with a reorder timeout set, the timeout sweep
   takes one pipeline slot in four, so the record rate is then below one per
   cycle. A frame past the window that moves it by one position costs about 9
