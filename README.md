@@ -383,18 +383,10 @@ Each line gives the issue and its reason. Tests marked as known issues in
 - Reorder timeouts can be seen after their bound while the session
   pipeline's step engine moves other sessions' windows, because the find
   that makes a session's next held frame known is parked until the engine is
-  idle. `rx_small_s256_p16` sees one 111 cycles late and
-  `rx_small_s512_p32_seed41` one 2 cycles late. Both passed until due
-  timeout checks were given priority over parked finds, which the proof of
-  the timeout sweep's grant bound needed, and the finds then wait longer.
-- A completed MSDU can leave ahead of an older record of its own session
-  (`rx_order_record_before_msdu`), because the session pipeline alternates
-  its grants between records and completed MSDUs. Granting records first
-  fixed the case but starved completed MSDUs in the unit testbench and
-  delayed a reorder timeout at reduced size, so it was taken back. In
-  `make test` the same order fault stops `rx_counter_copy_seed2`, where an
-  MSDU of sequence number 4020 leaves ahead of an `OLD` record of 4012,
-  before the test judges its counter copies.
+  idle. `rx_small_s256_p16` sees one 38 cycles late in `make test`. It
+  passed until due timeout checks were given priority over parked finds,
+  which the proof of the timeout sweep's grant bound needed, and the finds
+  then wait longer.
 - A write of `CNT_SEL` waits while 16 or more record events or 8 descriptor
   events remain to be counted (section 11 of `doc/rx_interface.rst`). While
   three radios keep the input full and the host takes every beat, the
