@@ -79,21 +79,56 @@ def run(group_dir, test, args):
     code, timed_out, output = call(command, args.root, timeout)
     elapsed = time.monotonic() - start
     if timed_out:
-        return "timeout", f"wall time-out after {timeout} s", elapsed
+        return "timeout", f"wall time-out after {timeout} s", elapsed, {}
     if not results.exists():
-        return "no_results", f"no results ({output.strip()})", elapsed
+        return "no_results", f"no results ({output.strip()})", elapsed, {}
 
     cases = [case for case in ElementTree.parse(results).iter("testcase")
              if case.find("skipped") is None]
-    failed = [case.get("name") for case in cases
-              if case.find("failure") is not None or case.find("error") is not None]
+    failures = {case.get("name"): failure_messages(case) for case in cases}
+    failures = {name: messages for name, messages in failures.items() if messages}
     if not cases:
-        return "no_results", "no cocotb tests ran", elapsed
-    if failed:
-        return "fail", f"{len(failed)} of {len(cases)} failed: {', '.join(failed)}", elapsed
+        return "no_results", "no cocotb tests ran", elapsed, {}
+    if failures:
+        # The simulator driver exits non-zero on an error line it could not
+        # charge to a test; such a run is a simulator error, whatever failed.
+        stray = [line for line in output.splitlines()
+                 if line.startswith("simulator error outside a test")]
+        if code != 0 or stray:
+            return ("sim_error", f"{len(failures)} of {len(cases)} failed: "
+                    f"{', '.join(failures)}, and simulator error ({output.strip()})", elapsed,
+                    failures)
+        return ("fail", f"{len(failures)} of {len(cases)} failed: {', '.join(failures)}",
+                elapsed, failures)
     if code != 0:
-        return "sim_error", f"simulator error ({output.strip()})", elapsed
-    return "pass", f"{len(cases)} cocotb tests", elapsed
+        return "sim_error", f"simulator error ({output.strip()})", elapsed, {}
+    return "pass", f"{len(cases)} cocotb tests", elapsed, {}
+
+
+def failure_messages(case):
+    """The message of each failure or error element of a case, or its text when it has none."""
+    return [(element.get("message") or element.text or "").strip()
+            for element in list(case.iter("failure")) + list(case.iter("error"))]
+
+
+def known_failure(test, status, failures):
+    """Why a known-issue test's failure is not the one its mark waives, or None when it is.
+
+    The mark waives a failed run only: each failed case's every failure message
+    must match the test's known_failure regex. A time-out, a simulator error,
+    a run without results and a build error are never waived.
+    """
+    if not test.known_failure:
+        return "known_issue without a known_failure pattern waives nothing"
+    if status != "fail":
+        return f"status {status} is not waived, only failed checks matching known_failure"
+    pattern = re.compile(test.known_failure)
+    for name, messages in failures.items():
+        for message in messages:
+            if not pattern.search(message):
+                first = message.splitlines()[0] if message else "(no message)"
+                return f"{name} failed with a message known_failure does not match: {first[:300]}"
+    return None
 
 
 # ============================================================================
@@ -193,12 +228,26 @@ def main():
     statuses = {}
     for test in selected:
         error = build_errors[build_key(test)]
-        status, detail, elapsed = ("build_error", error, 0.0) if error else outcomes[test.name]
+        status, detail, elapsed, failures = (("build_error", error, 0.0, {}) if error
+                                             else outcomes[test.name])
         statuses[test.name] = status
         passed = status == "pass"
         known = bool(test.known_issue)
-        counts[("known_" if known else "") + ("pass" if passed else "fail")] += 1
-        note = f"  [known issue: {test.known_issue}]" if known else ""
+        note = ""
+        if known and passed:
+            counts["known_pass"] += 1
+            note = f"  [known issue, passed: {test.known_issue}]"
+        elif known:
+            why = known_failure(test, status, failures)
+            if why is None:
+                counts["known_fail"] += 1
+                note = f"  [known issue: {test.known_issue}]"
+            else:
+                counts["fail"] += 1
+                statuses[test.name] = status + "_not_waived"
+                note = f"  [known issue not waived: {why}]"
+        else:
+            counts["pass" if passed else "fail"] += 1
         print(f"{'PASS' if passed else 'FAIL'}  {test.name:<32} {elapsed:7.1f} s  {detail}{note}")
         if not passed:
             print(f"      {group_dirs[build_key(test)] / test.name}")

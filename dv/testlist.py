@@ -7,8 +7,13 @@ from dataclasses import dataclass, field
 
 
 # File lists name paths from the repository root, and modules are dotted
-# paths below dv/. A test with a known_issue reason runs and is reported, but
-# its failure does not fail the regression.
+# paths below dv/. A test with a known_issue reason runs and is reported. Its
+# mark waives one failure only: a run whose cocotb cases all passed but for
+# failed checks whose every failure message (the failure or error element's
+# message in results.xml) matches the known_failure regex (re.search). A
+# time-out, a simulator error, a run without results, a build error, a failed
+# check with any other message (an RTL assertion charged to the case among
+# them) and a known_issue without known_failure still fail the regression.
 @dataclass(frozen=True)
 class Test:
     name: str
@@ -126,6 +131,11 @@ TESTS += [
 
 TOP = ("dv/top/tb_aud_top.f",)
 
+# Failure messages of the figure checks that known issues waive, each checked
+# last in its test so that every other check has passed before it
+LATE  = r"^\d+ first MPDUs later than 40 cycles"
+SHARE = r"^station \d+ share off by [+-]\d"
+
 
 def top_test(name, module, seed=1, timeout=600, **options):
     return Test(name, "tb_aud_top", TOP, (f"top.{module}",), seed=seed, timeout=timeout,
@@ -149,7 +159,8 @@ TESTS += [
              plusargs=("+target=airtime",)),
     top_test("top_target_fairness_deploy", "test_top_targets", seed=55, timeout=7200,
              plusargs=("+target=fairness_deploy",),
-             known_issue="a station's airtime share off by 119% of its weighted share"),
+             known_issue="a station's airtime share off by 119% of its weighted share",
+             known_failure=r"^airtime share of station \d+ off by "),
 ]
 
 TESTS += [
@@ -157,10 +168,12 @@ TESTS += [
              plusargs=("+plan=main",)),
     top_test("top_plan_cases_fairness", "test_top_plan_cases", seed=62, timeout=600,
              plusargs=("+plan=fairness",),
-             known_issue="a station's airtime share off by 8.6% at extreme rates"),
+             known_issue="a station's airtime share off by 8.6% at extreme rates",
+             known_failure=r"^airtime share of station \d+ off by "),
     top_test("top_plan_latency", "test_top_latency", seed=61, timeout=3600,
              known_issue="first MPDU up to 108 cycles (twt_group_end) and 41 to 44 cycles in three "
-                         "more cases"),
+                         "more cases",
+             known_failure=LATE),
 ]
 
 # ============================================================================
@@ -171,19 +184,24 @@ TESTS += [
     top_test("top_sched_scale", "test_top_sched", seed=81, timeout=3600,
              plusargs=("+sched=scale",),
              known_issue="first MPDU up to 97 cycles after the request, while a wave of sleep "
-                         "commits clears the front of ring (0, BE)"),
+                         "commits clears the front of ring (0, BE)",
+             known_failure=LATE),
     top_test("top_sched_rv01", "test_top_sched", seed=82, timeout=2400,
              plusargs=("+sched=rv01",),
              known_issue="station 3 off by +132%: the cut station's TIDs wait for their "
-                         "completions and other stations take its share"),
+                         "completions and other stations take its share",
+             known_failure=SHARE),
     top_test("top_sched_out_at_close", "test_top_sched", seed=87, timeout=1200,
              plusargs=("+sched=outclose",),
              known_issue="station 1 off by +231%: the cut station's TIDs wait for completions held"
-                         " 300 to 400 cycles and station 1 takes its share"),
+                         " 300 to 400 cycles and station 1 takes its share",
+             known_failure=SHARE),
     top_test("top_sched_rv02", "test_top_sched", seed=83, timeout=2400,
              plusargs=("+sched=rv02",),
              known_issue="first MPDU up to 42 cycles, and radio 1 takes the shared stations too "
-                         "rarely"),
+                         "rarely",
+             known_failure=r"^(radio 1 took the shared stations too rarely: |\d+ first MPDUs "
+                           r"later than 40 cycles)"),
     top_test("top_sched_rv04", "test_top_sched", seed=84, timeout=1800,
              plusargs=("+sched=rv04",)),
     top_test("top_sched_rv05", "test_top_sched", seed=85, timeout=1800,
@@ -204,7 +222,8 @@ TESTS += [
     top_test("top_fair_deploy_burst", "test_top_fair", seed=89, timeout=1200,
              plusargs=("+fair=burst",),
              known_issue="station 1 off by +93%: fast stations run out of queued frames and lose "
-                         "their deficit, as section 7.2 allows"),
+                         "their deficit, as section 7.2 allows",
+             known_failure=SHARE),
     top_test("top_fair_deploy_paced", "test_top_fair", seed=90, timeout=2400,
              plusargs=("+fair=paced",)),
 ]

@@ -48,10 +48,21 @@ async def finish(env):
 
 
 def check_late(requesters, since=None):
+    """The latency figure, checked last in each test so that every other check runs first.
+
+    Its message opens with "N first MPDUs later than 40 cycles", which is what
+    the known_failure of top_plan_latency matches.
+    """
     late = [(requester.radio.index,) + entry for requester in requesters
             for entry in requester.late(since=since)]
     assert not late, (f"{len(late)} first MPDUs later than {LATENCY_MAX} cycles (radio, request"
                       f" cycle, latency, station): {late[:8]}")
+
+
+def check_late_list(late):
+    """The same figure for latencies the test gathered itself."""
+    assert not late, (f"{len(late)} first MPDUs later than {LATENCY_MAX} cycles:"
+                      f" {'; '.join(late[:8])}")
 
 
 async def next_tu(env):
@@ -117,11 +128,11 @@ async def expired_head_latency(dut):
         ("old statuses", dict(statuses(env, old))),
         ("fresh statuses", dict(statuses(env, fresh))),
     ])
-    check_late([requester])
     assert set(statuses(env, old)) <= {"OK", "EXPIRED"}
     assert statuses(env, fresh) == Counter(OK=len(fresh)), \
         f"fresh frames {dict(statuses(env, fresh))}, every one must be acknowledged"
     await finish(env)
+    check_late([requester])
 
 
 # ============================================================================
@@ -154,7 +165,7 @@ async def tick_before_request(dut):
         await env.set_rate(0, sta, RATE)
     await env.rate_source.wait()
     radio = env.radios[0]
-    rows, problems = [], []
+    rows, problems, late = [], [], []
     doomed_all = []
     for round_index in range(TICK_ROUNDS):
         boundary = await next_tu(env)
@@ -175,9 +186,12 @@ async def tick_before_request(dut):
             latency = beats[1][1] - request_cycle
             rows.append((f"round {round_index}, request {offset:+d} us from the tick",
                          f"station {batch.sta}, first MPDU after {latency} cycles"))
-            if batch.sta != steady or latency > LATENCY_MAX:
+            if batch.sta != steady:
                 problems.append(f"round {round_index}, {offset:+d} us: station {batch.sta},"
-                                f" first MPDU after {latency} cycles")
+                                f" station {steady} expected")
+            if latency > LATENCY_MAX:
+                late.append(f"round {round_index}, {offset:+d} us: station {batch.sta},"
+                            f" first MPDU after {latency} cycles")
             radio.complete(batch, lost=set())
         await wait_returned(env, doomed, 40 * TICK_TICK_DIV * TU_US, "doomed heads")
         while not all_returned(env, steady_frames):
@@ -190,6 +204,7 @@ async def tick_before_request(dut):
     assert not problems, "; ".join(problems)
     assert statuses(env, doomed_all) == Counter(EXPIRED=len(doomed_all))
     await finish(env)
+    check_late_list(late)
 
 
 # ============================================================================
@@ -228,7 +243,7 @@ async def busy_by_other_radio(dut):
     await env.wait_cycles(2000)
 
     radios = env.radios[:2]
-    latencies, problems, shared_takes = [], [], Counter()
+    latencies, problems, late, shared_takes = [], [], [], Counter()
     together, judged, empty = 0, [], Counter()
     for _ in range(BUSY_ROUNDS):
         tasks = [cocotb.start_soon(radio.request(BE, 60000)) for radio in radios]
@@ -251,8 +266,8 @@ async def busy_by_other_radio(dut):
                 shared_takes[radio.index] += 1
             judged.append(latency)
             if latency > LATENCY_MAX:
-                problems.append(f"radio {radio.index} at {request_cycle}: first MPDU after"
-                                f" {latency} cycles, station {batch.sta}")
+                late.append(f"radio {radio.index} at {request_cycle}: first MPDU after"
+                            f" {latency} cycles, station {batch.sta}")
             radio.complete(batch, lost=set())
         await env.cycles(env.rng.randint(1, 30))
     feeder.stop()
@@ -267,6 +282,7 @@ async def busy_by_other_radio(dut):
     assert not problems, f"{len(problems)} problems, first: {'; '.join(problems[:6])}"
     assert judged, f"no batch at any of {2 * BUSY_ROUNDS} requests"
     await finish(env)
+    check_late_list(late)
 
 
 # ============================================================================
@@ -326,10 +342,10 @@ async def request_after_swap(dut):
                                for sta in stations}),
         ("credits the airtime needs per station", credits),
     ])
-    check_late([requester])
     assert min(credits.values()) >= SWAP_BATCHES // 12, \
         f"credits {credits}, too few rounds to have met swaps"
     await finish(env)
+    check_late([requester])
 
 
 def credits_needed(batches, credit, cap):
@@ -404,12 +420,12 @@ async def twt_group_end(dut):
         ("last group request before the end",
          f"{(end_cycle - last) / TWT_TICK_DIV:.1f} us" if last is not None else "none"),
     ])
-    check_late([requester])
     assert not after, f"group stations served after the end of their period: {after[:6]}"
     assert group, "no group station served before the end, the test saw no group end"
     for sta in TWT_GROUP:
         await env.configure_station(sta, station(max_mpdus=4))
     await finish(env)
+    check_late([requester])
 
 
 # ============================================================================
@@ -471,7 +487,7 @@ async def heads_256_one_tick(dut):
         ("doomed heads sent while good", len(sent)),
         ("doomed statuses", dict(statuses(env, doomed))),
     ])
-    check_late([requester])
     assert not late_sent, f"doomed heads sent after the tick: {late_sent[:6]}"
     assert statuses(env, doomed)["EXPIRED"] + len(sent) == len(doomed)
     await finish(env)
+    check_late([requester])

@@ -142,11 +142,12 @@ async def latency_at_scale(dut):
         ("batch sizes (MPDUs: count)", dict(sorted(counts.items()))),
         ("churning stations served", woken),
     ])
-    check_late(requesters)
     assert max(counts) >= 1024 and min(counts) == 1, f"batch sizes {sorted(counts)}"
     for sta in churn:
         await env.configure_station(sta, replace(cfgs[sta], sleep=False, twt_duration=0))
     await finish(env)
+    # The latency figure last, so that every other check has run
+    check_late(requesters)
 
 
 # ============================================================================
@@ -225,10 +226,11 @@ async def rv01_cut_batches_heavy_last(dut):
          f" {errors[sta]:+.2%}, credits {env.model.sched.credits(0, BE, sta)}")
         for sta in sorted(weights)] + [("largest credit lead", f"{spread} ({pair})")])
     worst = max(errors, key=lambda sta: abs(errors[sta]))
-    assert abs(errors[worst]) <= CUT_ERROR, \
-        f"station {worst} share off by {errors[worst]:+.2%}"
     assert spread <= 2, f"station {pair[0]} has {spread} credits more than station {pair[1]}"
     await finish(env)
+    # The share figure last, so that every other check has run
+    assert abs(errors[worst]) <= CUT_ERROR, \
+        f"station {worst} share off by {errors[worst]:+.2%}"
 
 
 # ============================================================================
@@ -289,9 +291,10 @@ async def cut_station_out_at_close(dut):
          f" {errors[sta]:+.2%}")
         for sta in sorted(weights)])
     worst = max(errors, key=lambda sta: abs(errors[sta]))
+    await finish(env)
+    # The share figure last, so that every other check has run
     assert abs(errors[worst]) <= CUT_ERROR, \
         f"station {worst} share off by {errors[worst]:+.2%}"
-    await finish(env)
 
 
 # ============================================================================
@@ -359,11 +362,17 @@ async def rv02_busy_from_other_radio(dut):
         ("credit lead of shared stations over the steady ones", leads),
         ("ledger mismatches", len(ledger.mismatches)),
     ])
-    assert all(took_one[sta] >= 20 for sta in shared), \
-        f"radio 1 took the shared stations too rarely: {dict(took_one)}"
     assert max(leads.values()) <= 2, f"shared stations credited more often than rounds: {leads}"
-    check_late([zero, one])
     await finish(env)
+    # The two figures last, in one check, so that every other check has run
+    figures = []
+    if not all(took_one[sta] >= 20 for sta in shared):
+        figures.append(f"radio 1 took the shared stations too rarely: {dict(took_one)}")
+    try:
+        check_late([zero, one])
+    except AssertionError as error:
+        figures.append(str(error).splitlines()[0])
+    assert not figures, "; ".join(figures)
 
 
 # ============================================================================
