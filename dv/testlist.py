@@ -228,6 +228,19 @@ TESTS += [
              plusargs=("+fair=paced",)),
 ]
 
+# ============================================================================
+# Defects of the 1.0 RTL, one entry per case (doc/testplan.rst, "Defect cases")
+# ============================================================================
+
+TESTS += [
+    top_test(f"top_defect_{group}", "test_top_defects", seed=400 + index, timeout=timeout,
+             plusargs=(f"+defect={group}",))
+    for index, (group, timeout) in enumerate((
+        ("lossless_mgmt", 600), ("lossless_eapol", 600), ("lossless_tick480", 1800),
+        ("full_data", 1800), ("full_invalid", 1800), ("eager_completions", 900),
+        ("bar_deferred", 600), ("reset_apb", 600)))
+]
+
 TESTS += [
     top_test("top_registers", "test_top_registers", seed=71, timeout=600),
     top_test("top_completion_rate", "test_top_completion", seed=72, timeout=600),

@@ -217,7 +217,9 @@ class Radio:
     # ========================================================================
 
     async def _complete_later(self, batch):
-        await Timer(2 * self.rng.randint(*self.delay), unit="ns")
+        delay = self.rng.randint(*self.delay)
+        if delay:
+            await Timer(2 * delay, unit="ns")
         self.complete(batch)
 
     def measured(self, batch):
