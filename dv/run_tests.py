@@ -106,9 +106,21 @@ def run(group_dir, test, args):
 
 
 def failure_messages(case):
-    """The message of each failure or error element of a case, or its text when it has none."""
-    return [(element.get("message") or element.text or "").strip()
-            for element in list(case.iter("failure")) + list(case.iter("error"))]
+    """Every failure message of a case.
+
+    A failure or error element of cocotb gives its message (the exception
+    text). One that tools/sim added for simulator error lines charged to the
+    case (an RTL or checker assertion) has no type and lists those lines in
+    its text, and each line counts as a message of its own.
+    """
+    messages = []
+    for element in list(case.iter("failure")) + list(case.iter("error")):
+        message = (element.get("message") or "").strip()
+        if element.get("type") is None and element.text:
+            messages += [line.strip() for line in element.text.splitlines() if line.strip()]
+        else:
+            messages.append(message or (element.text or "").strip())
+    return messages
 
 
 def known_failure(test, status, failures):

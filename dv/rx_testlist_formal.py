@@ -9,6 +9,10 @@ REO_TIMEOUT_ISSUE = ("a first held frame leaves later than 4 x H + 64 cycles aft
                      "the handshake passed REO_TIMEOUT, because frames are timed from their "
                      "hold and the next frame after a skip waits for its find and time "
                      "operations")
+# The checker's own assertion, charged to the case by tools/sim
+REO_TIMEOUT_FAILURE = (r"^ERROR: \S*rx_reo_check\.sv:\d+: rx_reo_check: session \d+ first held"
+                       r" frame overdue for \d+ cycles, bound \d+ .*Scope: rx_reo_check\."
+                       r"g_timeout\[\d+\]\.a_timeout_release$")
 
 # The concurrent form of each proof's properties, under random legal traffic
 RX_FORMAL_TESTS = [
@@ -17,10 +21,12 @@ RX_FORMAL_TESTS = [
          defines=("AUD_RX_N_STA=2", "AUD_RX_N_SLOT=32", "AUD_RX_N_FCTX=2")),
     Test("rx_formal_reo", "rx_reo_check", ("dv/rx_formal/rx_reo_check.f",),
          ("rx_formal.test_rx_reo",), seed=3, timeout=600, defines=REO_SIZES,
-         known_issue=REO_TIMEOUT_ISSUE),
+         known_issue=REO_TIMEOUT_ISSUE,
+         known_failure=REO_TIMEOUT_FAILURE),
     Test("rx_formal_reo_seed2", "rx_reo_check", ("dv/rx_formal/rx_reo_check.f",),
          ("rx_formal.test_rx_reo",), seed=2, timeout=600, defines=REO_SIZES,
-         known_issue=REO_TIMEOUT_ISSUE),
+         known_issue=REO_TIMEOUT_ISSUE,
+         known_failure=REO_TIMEOUT_FAILURE),
     Test("rx_formal_reo_sweep", "rx_reo_sweep_check", ("dv/rx_formal/rx_reo_sweep_check.f",),
          ("rx_formal.test_rx_reo_sweep",), seed=4, defines=("AUD_RX_N_STA=1",)),
 ]
