@@ -15,6 +15,16 @@ values come from the models in ``dv/model`` and ``dv/unit``. The tests are
 the entries of ``dv/testlist.py``, named below with the cocotb test in
 parentheses where one entry runs several.
 
+An entry may carry a known issue: a reason (``known_issue``) and a pattern
+(``known_failure``) of the one failure message it waives. The mark waives a
+run only when every failed check's message, as ``results.xml`` records it,
+matches the pattern. Each such test checks its waived figure last, after its
+checks of ownership, order, statuses, TWT, expiry and the model, so those
+have passed before it. A time-out, a simulator error, missing results, a
+build error, an RTL assertion charged to the test (``tools/sim`` adds it as a
+failure of its own) or any other failed check fails ``make test``, as does a
+mark without a pattern.
+
 Functional coverage is measured by the cover points of ``dv/cover``, which
 are bound into the design by ``dv/top/tb_aud_top.f`` and so run in every
 top-level test. ``make coverage`` counts their hits in the coverage data of
@@ -474,3 +484,104 @@ Entry                          Sections        Rules and expected values
 The specification gives no bound from an ``IRQ_ENABLE`` or ``IRQ_STATUS``
 write to ``o_irq``. The block takes 3 cycles, and the test samples ``o_irq`` 8
 cycles after the access.
+
+9. Throughput target
+====================
+
+``top_target_throughput`` measures target (a) with radios paced against the
+dequeue count: the buffer filled to 90%, one descriptor offered every four
+cycles for 40,000 cycles over the 1,024 stations, the three radios asking
+while the MPDUs dequeued lag 0.28 per cycle. It requires, in the window:
+
+* as many descriptors taken as offered (one per four cycles of the window)
+  less 4, and as many MPDUs dequeued less 4. The allowance of 4 covers the
+  edges of the window: the one-in-four offer pattern can lose one slot at
+  each edge, and the window length is not a multiple of four. Every taken
+  descriptor of the window admitted (none ``DROPPED``).
+* every one of the 1,024 stations served by a batch. The MPDU limit is 8 per
+  batch for this: the window dequeues about 11,000 MPDUs, which at the
+  former limit of 32 fill only about 350 batches, too few to reach every
+  station once; at 8 they fill about 1,400, more than one pass of the rings.
+* the buffer 85% to 95% full throughout.
+
+``top_target_throughput_eager`` measures the same target with radios that ask
+whenever they may, which the paced radios hide: a completion path slower
+than the batches is not seen while the radios wait for the dequeue count.
+Settings, fixed before its first run:
+
+* all 1,024 stations enabled on radios 0 to 2, weight 1, MPDU limit 32,
+  byte limit 2^20, window 256; rate code 20,000 on every radio; ``QUANTUM``
+  65,535 on every AC. The rate and quantum make a batch's budget large, so
+  batches end at the MPDU limit or the queue's end and the scheduler never
+  holds a station back for credit.
+* the buffer filled to 90% (by ``FREE_BLOCKS``) with descriptors of 40 to 400
+  bytes over random station-TIDs, with the radios off. Short frames make many
+  MPDUs per cycle of airtime, so the MPDU rate, not the airtime, is measured.
+* for 40,000 cycles the host offers one descriptor every four cycles, of 40 to
+  400 bytes, to TID 0 or 3 of a random station, so that every offered
+  descriptor can leave on the AC the radios ask for; each radio requests AC 1
+  with TXOP 64,000 whenever ``o_req_ready`` is high, and returns each
+  completion 0 to 40 cycles after the batch's last beat with 10% of the MPDUs
+  lost. A radio may return a completion as soon as the batch's last beat has
+  left (section 6.1), so this is the rate the completion path must sustain.
+* required, each less the allowance of 4 above: 0.25 per cycle admitted (taken
+  and not ``DROPPED``), 0.25 per cycle of MPDUs dequeued, and 0.25 per cycle
+  of MPDUs whose completion was taken. The longest run of ``o_ba_tready`` low
+  with a completion offered is reported.
+* the figures are checked before the drain, so that on a design that fails
+  them the test ends without draining a slow completion path; the drain and
+  the ownership checks follow once they pass.
+
+10. Defect cases
+================
+
+``dv/top/test_top_defects.py`` holds one directed case per defect found in
+the 1.0 RTL, one entry each. Each fails on 1.0 and passes once the RTL
+follows the specification.
+
+================================  ==========  ===================================================
+Entry                             Sections    Checks and expected values
+================================  ==========  ===================================================
+``top_defect_lossless_mgmt``      5.3, 7.4    ``NUM_STA`` 4, ``TICK_DIV`` 1, ``LIFETIME`` 1 on
+                                              AC 1; one 3,000-byte management frame of
+                                              station 1 (rate code 24), 3,600 cycles old; 20
+                                              requests with TXOP 900 (``B1`` 12 bytes), 150
+                                              cycles apart: every answer ``TXOP_SHORT``
+``top_defect_lossless_eapol``     5.3, 7.4    The same with an EAPOL head and 40 overdue data
+                                              frames behind it; every answer ``TXOP_SHORT``,
+                                              the data frames ``EXPIRED``
+``top_defect_lossless_tick480``   5.3, 7.4    The management case at the reset ``TICK_DIV`` of
+                                              480, the frame over two time units old, 10
+                                              requests, every answer ``TXOP_SHORT``
+``top_defect_full_data``          4.3         ``HEADROOM`` 0, ``ALPHA`` 7, 64 stations, 100-byte
+                                              data over 512 station-TIDs, 4,000 past the buffer
+                                              size, no requests: ``o_ing_tready`` never low more
+                                              than 64 cycles with a descriptor offered (one per
+                                              cycle is the rate of admission; 1.0 holds over
+                                              50,000), the last 2,000 ``DROPPED``
+``top_defect_full_invalid``       4.1, 4.3    Management frames until ``FREE_BLOCKS`` is 0, then
+                                              an invalid and a data descriptor, each taken
+                                              within 64 cycles and returned ``INVALID`` and
+                                              ``DROPPED``
+``top_defect_eager_completions``  6.1         16 stations per radio, MPDU limit 8, 6 frames of
+                                              200 bytes kept on TIDs 0 and 3; three radios ask
+                                              back to back for 12,000 cycles and return each
+                                              completion 0 to 40 cycles after the batch: each
+                                              completion taken within 500 cycles of being
+                                              offered (a batch of at most 6 MPDUs takes well
+                                              under 100 cycles of the completion path, three
+                                              radios' completions queued ahead of it about 300)
+``top_defect_bar_deferred``       6.4         ``RETRY_LIMIT`` 1 on AC 1, three stations of radio 0
+                                              each with one frame reaching the limit (no bitmap
+                                              beats) while ``i_bar_ready[0]`` is low; then high
+                                              for 100,000 cycles: three requests, each with
+                                              window start 1 (every pending request is issued
+                                              once the radio has room, as mended)
+``top_defect_reset_apb``          12          After ``INIT_DONE``, reset held while writes of
+                                              ``TICK_DIV``, ``NUM_STA`` and ``CTRL`` each stay in
+                                              the access phase for 4 cycles: every valid and
+                                              ready output of ``aud_top``, ``o_pready`` included,
+                                              low in every reset cycle; the registers at their
+                                              reset values after; a transfer on every port in
+                                              the first cycle after the reset
+================================  ==========  ===================================================

@@ -151,6 +151,8 @@ TESTS += [
     top_test("top_review", "test_top_review", seed=41, timeout=900),
     top_test("top_target_throughput", "test_top_targets", seed=51, timeout=1800,
              plusargs=("+target=throughput",)),
+    top_test("top_target_throughput_eager", "test_top_targets", seed=56, timeout=1800,
+             plusargs=("+target=throughput_eager",)),
     top_test("top_target_batch", "test_top_targets", seed=52, timeout=900,
              plusargs=("+target=batch",)),
     top_test("top_target_fairness", "test_top_targets", seed=53, timeout=900,

@@ -13,6 +13,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 from model.aud_model import RETURNED
 from model.records import BE, DATA, EAPOL, MGMT, N_BLOCK, N_RADIO, REASON_NAME, STATUS_NAME
 from tb import regs
+from tb.completions import CompletionTimes
 from tb.env import start_env
 from tb.service import TU_US, Feeder, now_us, reason, station, wait_until_us
 
@@ -325,62 +326,6 @@ async def full_buffer_invalid(dut):
 COMPLETION_MAX = 500
 EAGER_CYCLES   = 12000
 EAGER_PER_RADIO = 16
-
-
-class CompletionTimes:
-    """Cycle each completion is offered and the cycle its last beat is taken."""
-
-    def __init__(self, env):
-        self.env = env
-        self.offered = {radio.index: {} for radio in env.radios}
-        self.taken = {radio.index: {} for radio in env.radios}
-        self.tready_low = {radio.index: (0, None) for radio in env.radios}
-        self.running = True
-        for radio in env.radios:
-            original = radio._send_completion
-
-            def send(batch, ssn, beats, bitmap, measured, radio=radio, original=original):
-                result = original(batch, ssn, beats, bitmap, measured)
-                self.offered[radio.index][batch.ba_index] = env.cycle
-                return result
-
-            radio._send_completion = send
-        self.task = cocotb.start_soon(self._run())
-
-    async def _run(self):
-        env = self.env
-        dut = env.dut
-        counts = [int(radio.ba_count.value) for radio in env.radios]
-        low = [0] * N_RADIO
-        while self.running:
-            await RisingEdge(dut.clk)
-            cycle = env.cycle
-            for radio in env.radios:
-                index = radio.index
-                now = int(radio.ba_count.value)
-                while counts[index] != now:
-                    counts[index] = (counts[index] + 1) % 65536
-                    self.taken[index][counts[index]] = cycle
-                if int(getattr(dut, f"ba{index}_tready").value):
-                    low[index] = 0
-                else:
-                    low[index] += 1
-                    if low[index] > self.tready_low[index][0]:
-                        self.tready_low[index] = (low[index], cycle - low[index] + 1)
-
-    def stop(self):
-        self.running = False
-
-    def waits(self, since=0, until=None):
-        """(radio, index, wait) of completions offered in the range, None while not taken."""
-        rows = []
-        for radio, offered in self.offered.items():
-            for index, cycle in offered.items():
-                if cycle < since or (until is not None and cycle >= until):
-                    continue
-                taken = self.taken[radio].get(index % 65536)
-                rows.append((radio, index, None if taken is None else taken - cycle, cycle))
-        return rows
 
 
 @defect_test("eager_completions")

@@ -10,8 +10,9 @@ from fractions import Fraction
 import cocotb
 from cocotb.triggers import Timer
 
-from model.aud_model import RELEASING, StationConfig
-from model.records import BE, N_BLOCK, N_STA, SLOTS, mpdu_cost
+from model.aud_model import RELEASING, RETURNED, StationConfig
+from model.records import BE, DROPPED, INVALID, N_BLOCK, N_STA, SLOTS, mpdu_cost
+from tb.completions import CompletionTimes
 from tb.env import CLOCK_NS, start_env
 from tb.probe import TXOP_MAX, Probe
 from tb.traffic import restore_rates, share_errors
@@ -59,6 +60,41 @@ ENQ_RATE    = 0.25    # one descriptor every four cycles
 DEQ_PACE    = 0.28    # dequeue demand, above the enqueue rate to offset the loss
 WINDOW      = 40000   # cycles
 SAMPLE      = 2000    # cycles between FREE_BLOCKS reads
+# Descriptors the window may miss of the offered count: the one-in-four
+# pattern can lose one slot at each edge of the window, and the window length
+# is not a multiple of four (doc/testplan.rst)
+EDGE        = 4
+THROUGHPUT_MPDUS = 8  # MPDU limit, so that the window's batches go round every station
+
+
+async def fill_buffer(env, goal, make):
+    """Send descriptors from make(index), radios off, until FREE_BLOCKS falls to goal."""
+    fill = 0
+    free = await env.free_blocks()
+    while free > goal:
+        step = max(64, min(4096, int((free - goal) * SLOTS * 0.9)))
+        for _ in range(step):
+            env.send(*make(fill))
+            fill += 1
+        await env.ingress_idle()
+        await env.cycles(100)
+        free = await env.free_blocks()
+        env.log.info("filled %d descriptors at cycle %d, FREE_BLOCKS %d", fill, env.cycle, free)
+    return fill, free
+
+
+def window_figures(env, start, end):
+    """Handshakes, admitted descriptors, MPDUs dequeued and stations served in [start, end)."""
+    handshakes = [stamp for stamp in env.ingress_cycles if start <= stamp < end]
+    dropped = sum(1 for frame in env.model.frames.values()
+                  if start <= frame.cycle < end and frame.state == RETURNED
+                  and frame.status in (DROPPED, INVALID))
+    batches = [batch for radio in env.radios for batch in radio.batches
+               if start <= batch.beat_cycles[0] < end]
+    dequeued = sum(1 for radio in env.radios for batch in radio.batches
+                   for stamp in batch.beat_cycles[1:] if start <= stamp < end)
+    served = {batch.sta for batch in batches}
+    return len(handshakes), len(handshakes) - dropped, dequeued, served, len(batches)
 
 
 @target("throughput")
@@ -70,13 +106,14 @@ async def target_throughput(dut):
     all 1,024 stations, and the three radios request batches whenever the
     MPDUs dequeued so far fall behind 0.28 per cycle. The radios lose 10% of
     the MPDUs, so about 0.25 descriptors per cycle are released and the fill
-    stays near 90%.
+    stays near 90%. Every offered descriptor of the window but EDGE must be
+    taken, as many MPDUs dequeued, and every station served in the window.
     """
     env = await start_env(dut, watchdog_cycles=1500000)
     rng = env.rng
     stations = list(range(N_STA))
-    cfg = StationConfig(enable=True, radios=0b111, weight=1, max_bytes=1 << 20, max_mpdus=32,
-                        win=(1,) * 8)
+    cfg = StationConfig(enable=True, radios=0b111, weight=1, max_bytes=1 << 20,
+                        max_mpdus=THROUGHPUT_MPDUS, win=(1,) * 8)
     for sta in stations:
         await env.configure_station(sta, cfg)
     for sta in stations:
@@ -86,19 +123,9 @@ async def target_throughput(dut):
     await env.cycles(80)
 
     # Fill with the radios off, in steps, until FREE_BLOCKS shows the fill
-    goal = N_BLOCK * (1 - FILL * scale())
-    fill = 0
-    free_start = await env.free_blocks()
-    while free_start > goal:
-        step = max(64, min(4096, int((free_start - goal) * SLOTS * 0.9)))
-        for _ in range(step):
-            env.send(stations[fill % N_STA], 0, rng.randint(60, 1500))
-            fill += 1
-        await env.ingress_idle()
-        await env.cycles(100)
-        free_start = await env.free_blocks()
-        env.log.info("filled %d descriptors at cycle %d, FREE_BLOCKS %d", fill, env.cycle,
-                     free_start)
+    fill, free_start = await fill_buffer(
+        env, N_BLOCK * (1 - FILL * scale()),
+        lambda index: (stations[index % N_STA], 0, rng.randint(60, 1500)))
 
     # Offered load for the window and a little beyond
     window = scaled(WINDOW)
@@ -121,37 +148,35 @@ async def target_throughput(dut):
 
     # Measured window
     start = env.cycle
-    enq_start = len(env.ingress_cycles)
-    batch_start = sum(len(radio.batches) for radio in env.radios)
     fullness = []
     while env.cycle - start < window:
         fullness.append(1 - await env.free_blocks() / N_BLOCK)
         await env.wait_cycles(SAMPLE)
     end = env.cycle
     cycles = end - start
-    enqueued = sum(1 for stamp in env.ingress_cycles[enq_start:] if start <= stamp < end)
-    batches = [batch for radio in env.radios for batch in radio.batches]
-    dequeued_window = sum(1 for batch in batches for stamp in batch.beat_cycles[1:]
-                          if start <= stamp < end)
-    served = {batch.sta for batch in batches[batch_start:]}
+    enqueued, admitted, dequeued_window, served, batch_count = window_figures(env, start, end)
+    offered = cycles // 4
     enq_rate, deq_rate = enqueued / cycles, dequeued_window / cycles
     low, high = min(fullness), max(fullness)
 
     env.report("target (a): enqueue and dequeue together", [
         ("stations enabled",            N_STA),
         ("stations served in window",   len(served)),
+        ("batches in window",           batch_count),
         ("descriptors filled",          fill),
         ("buffer full before window",   f"{1 - free_start / N_BLOCK:.1%}"),
         ("window (cycles)",             cycles),
-        ("enqueues per cycle",          f"{enq_rate:.4f} ({enq_rate * CLOCK_MHZ:.1f} M/s)"),
+        ("offered in window",           offered),
+        ("enqueues per cycle",          f"{enq_rate:.4f} ({enq_rate * CLOCK_MHZ:.1f} M/s),"
+                                        f" {enqueued} taken, {admitted} admitted"),
         ("MPDU dequeues per cycle",     f"{deq_rate:.4f} ({deq_rate * CLOCK_MHZ:.1f} M/s)"),
         ("buffer full in window",       f"{low:.1%} to {high:.1%}"),
         ("radio loss",                  "10%"),
     ])
     print_target(env, f"(a) enqueue {enq_rate * CLOCK_MHZ:.1f} M/s and dequeue"
                       f" {deq_rate * CLOCK_MHZ:.1f} M/s concurrently at 480 MHz, buffer"
-                      f" {low:.0%} to {high:.0%} full, {N_STA} stations, 10% loss,"
-                      f" {cycles} cycles{scale_note()}"
+                      f" {low:.0%} to {high:.0%} full, {N_STA} stations, {len(served)} served,"
+                      f" 10% loss, {cycles} cycles{scale_note()}"
                       f" (required 120 M/s each, buffer 90% full)")
 
     # Drain without pacing, then the ownership checks
@@ -160,11 +185,121 @@ async def target_throughput(dut):
     env.ing.clear_pause_generator()
     await env.drain(limit=600000)
     await env.check_quiescent(counters=False, tim=False)
-    assert enq_rate >= ENQ_RATE * 0.99, f"enqueue rate {enq_rate:.4f} per cycle below 0.25"
-    assert deq_rate >= ENQ_RATE * 0.99, f"dequeue rate {deq_rate:.4f} per cycle below 0.25"
+    assert enqueued >= offered - EDGE, \
+        f"{enqueued} descriptors taken in {cycles} cycles, offered {offered} (one every four" \
+        f" cycles), at most {EDGE} fewer allowed"
+    assert dequeued_window >= offered - EDGE, \
+        f"{dequeued_window} MPDUs dequeued in {cycles} cycles, required {offered} (one every" \
+        f" four cycles) less {EDGE}"
+    assert admitted == enqueued, f"{enqueued - admitted} descriptors of the window dropped"
     if scale() == 1:
+        assert len(served) == N_STA, f"{len(served)} of {N_STA} stations served in the window"
         assert 0.85 <= low and high <= 0.95, \
             f"buffer {low:.1%} to {high:.1%} full in the window, not about 90%"
+
+
+# ============================================================================
+# (a) with radios that ask whenever they may
+# ============================================================================
+
+EAGER_CODE    = 20000
+EAGER_TXOP    = 64000
+EAGER_LENGTHS = (40, 400)
+EAGER_DELAY   = (0, 40)
+EAGER_LOSS    = 0.1
+EAGER_MPDUS   = 32
+
+
+@target("throughput_eager")
+async def target_throughput_eager(dut):
+    """Target (a) with radios that request AC 1 whenever o_req_ready is high.
+
+    All 1,024 stations on radios 0 to 2, weight 1, rate code 20,000, QUANTUM
+    65,535 on every AC. The buffer is filled to 90% with 40 to 400-byte
+    descriptors over random station-TIDs. For 40,000 cycles the host offers
+    one descriptor every four cycles (best effort TIDs 0 and 3 of random
+    stations), and each radio requests AC 1 with TXOP 64,000 whenever it may,
+    returning each completion 0 to 40 cycles after the batch's last beat with
+    10% of the MPDUs lost. Required: 0.25 per cycle admitted, 0.25 per cycle
+    dequeued and 0.25 per cycle completed, each less EDGE.
+    """
+    env = await start_env(dut, watchdog_cycles=6000000)
+    rng = env.rng
+    stations = list(range(N_STA))
+    for ac in range(4):
+        await env.configure_ac(ac, quantum=65535)
+    cfg = StationConfig(enable=True, radios=0b111, weight=1, max_bytes=1 << 20,
+                        max_mpdus=EAGER_MPDUS, win=(1,) * 8)
+    for sta in stations:
+        await env.configure_station(sta, cfg)
+    for sta in stations:
+        for radio in range(3):
+            await env.set_rate(radio, sta, EAGER_CODE)
+    await env.rate_source.wait()
+    await env.cycles(80)
+    fill, free_start = await fill_buffer(
+        env, N_BLOCK * (1 - FILL * scale()),
+        lambda index: (rng.choice(stations), rng.randrange(8), rng.randint(*EAGER_LENGTHS)))
+
+    window = scaled(WINDOW)
+    env.ing.set_pause_generator(period([False, True, True, True]))
+    for index in range(window // 4 + 1000):
+        env.send(rng.choice(stations), rng.choice((0, 3)), rng.randint(*EAGER_LENGTHS))
+    times = CompletionTimes(env)
+    await env.start_radios(acs=(BE,), txop=(EAGER_TXOP, EAGER_TXOP), gap=(0, 0),
+                           loss=EAGER_LOSS, delay=EAGER_DELAY, idle_gap=4)
+    await env.cycles(500)
+
+    start = env.cycle
+    fullness = []
+    while env.cycle - start < window:
+        fullness.append(1 - await env.free_blocks() / N_BLOCK)
+        await env.wait_cycles(SAMPLE)
+    end = env.cycle
+    cycles = end - start
+    enqueued, admitted, dequeued_window, served, batch_count = window_figures(env, start, end)
+    completed = times.completed_mpdus(start, end)
+    offered = cycles // 4
+    low, high = min(fullness), max(fullness)
+    stall = max(times.stalled.values())
+    tready_low = max(times.tready_low.values())
+    env.report("target (a), radios asking whenever they may", [
+        ("stations enabled",            N_STA),
+        ("stations served in window",   len(served)),
+        ("batches in window",           batch_count),
+        ("descriptors filled",          fill),
+        ("buffer full before window",   f"{1 - free_start / N_BLOCK:.1%}"),
+        ("window (cycles)",             cycles),
+        ("offered in window",           offered),
+        ("taken per cycle",             f"{enqueued / cycles:.4f}"),
+        ("admitted per cycle",          f"{admitted / cycles:.4f}"),
+        ("MPDUs dequeued per cycle",    f"{dequeued_window / cycles:.4f}"),
+        ("MPDUs completed per cycle",   f"{completed / cycles:.4f}"),
+        ("buffer full in window",       f"{low:.1%} to {high:.1%}"),
+        ("longest o_ba_tready low with a completion offered",
+         f"{stall[0]} cycles from cycle {stall[1]}"),
+        ("longest o_ba_tready low",     f"{tready_low[0]} cycles from cycle {tready_low[1]}"),
+    ])
+    print_target(env, f"(a) eager radios: admitted {admitted / cycles * CLOCK_MHZ:.1f} M/s,"
+                      f" dequeued {dequeued_window / cycles * CLOCK_MHZ:.1f} M/s, completed"
+                      f" {completed / cycles * CLOCK_MHZ:.1f} M/s at 480 MHz, {N_STA} stations,"
+                      f" {len(served)} served, buffer {low:.0%} to {high:.0%} full, longest"
+                      f" o_ba_tready low with a completion offered {stall[0]} cycles,"
+                      f" {cycles} cycles{scale_note()} (required 120 M/s each)")
+    figures = []
+    for name, count in (("admitted", admitted), ("dequeued", dequeued_window),
+                        ("completed", completed)):
+        if count < offered - EDGE:
+            figures.append(f"{count / cycles:.4f} per cycle {name} ({count} in {cycles}"
+                           f" cycles)")
+    assert not figures, "required 0.25 per cycle less " + str(EDGE) + ": " + "; ".join(figures)
+
+    times.stop()
+    env.ing.clear_pause_generator()
+    await env.start_radios(acs=(0, 1, 2, 3), txop=(EAGER_TXOP, EAGER_TXOP), gap=(0, 0),
+                           loss=0.0, delay=(10, 40), idle_gap=8)
+    await env.drain(limit=3000000)
+    await env.check_quiescent(counters=False, tim=False)
 
 
 # ============================================================================

@@ -160,7 +160,12 @@ synthesis figures of each unit.
 ## Known issues
 
 Each line gives the issue and its reason. Tests marked as known issues in
-`dv/testlist.py` run in `make test` and are reported, but do not fail it.
+`dv/testlist.py` run in `make test` and are reported. A mark waives only the
+failure it names: the test's `known_failure` pattern must match the message
+of every failed check, and each test runs that figure check last. Any other
+failed check, an RTL assertion, a time-out, a simulator error, missing
+results or a build error still fails `make test`, as does a mark without a
+pattern.
 
 - The first MPDU comes later than 40 cycles after some requests that find
   no candidate presented, because the lane then waits for one (section 7.4 of
@@ -366,7 +371,9 @@ test and their reasons are in `doc/rx_testplan.rst`, section 3.
 ### Aoudad-RX known issues
 
 Each line gives the issue and its reason. Tests marked as known issues in
-`dv/rx_testlist*.py` run in `make test` and are reported, but do not fail it.
+`dv/rx_testlist*.py` run in `make test` and are reported. As for Aoudad-TM, a
+mark waives only the failure whose message its `known_failure` pattern
+matches; any other failure, time-out or simulator error fails `make test`.
 
 - `rx_top_random` and `rx_top_random_seed2` fail the in-order bound: an
   in-order MPDU leaves 56 and 57 cycles after its handshake, against 32 plus
