@@ -223,7 +223,9 @@ async def full_buffer_data(dut):
         for _ in range(min(step, total - len(sent))):
             index = len(sent)
             sent.append(env.send(stations[index % 64], index // 64 % 8, 100))
-        await ingress_taken(env, 2 * step + 20000, f"{len(sent)} data descriptors")
+        await ingress_taken(env, 2 * step + 20000,
+                            f"{len(sent)} data descriptors offered with HEADROOM 0 (each must be"
+                            f" admitted or DROPPED within {STALL_MAX} cycles)")
     await env.cycles(200)
     monitor.stop()
     free = await env.free_blocks()
@@ -267,9 +269,11 @@ async def full_buffer_invalid(dut):
     sent = []
     free = await env.free_blocks()
     while free > 0:
-        # Large steps while far from full, then one at a time, so that no
-        # management descriptor is offered once F is 0
-        step = max(1, min(2048, (free - 8) * 2)) if free > 16 else 1
+        # A descriptor takes at most one new block, and F lags FREE_BLOCKS by
+        # up to 12 admitted descriptors: steps of free - 16 while far from
+        # full, then one at a time, so that no management descriptor is
+        # offered once F is 0
+        step = min(2048, free - 16) if free > 32 else 1
         for _ in range(step):
             index = len(sent)
             sent.append(env.send(stations[index % 16], index // 16 % 8, 100, MGMT))
