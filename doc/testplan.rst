@@ -427,9 +427,9 @@ Entry                          Sections        Rules and expected values
                                                a BlockAckReq request) and 15 (``RETRY_LIMIT``
                                                with 15, ``OK`` with 14)
 ``top_spec_bar``               6.4             Two requests held per radio while
-                                               ``i_bar_ready`` is low, the third issued after its
-                                               queue's next completion with the window start
-                                               then in force
+                                               ``i_bar_ready`` is low, the third issued once the
+                                               radio has room (section 6.4 as mended), none
+                                               after its queue's next completion
 ``top_spec_delete``            6.3, 8.6        Descriptors 4 cycles or more after the delete
                                                ``INVALID``, earlier ones ``FLUSHED``,
                                                ``NO_STATION`` 16 cycles after it, SNs and window

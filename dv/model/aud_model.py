@@ -275,6 +275,7 @@ class Queue:
         self.busy_until = -FOREVER
         self.last_batch = None
         self.bar_deferred = False
+        self.bar_owed = False    # a deferred request that must still be issued (section 6.4)
         self.takes = []          # (request, header, last beat cycle, radio) of every batch
 
     def window_start(self, without=()):
@@ -1357,7 +1358,9 @@ class Model:
             walk.finish(cycle)
         queue.walk = walk
         # A radio holds two requests. With two of its own unseen, this one may
-        # wait for the queue's next completion or release and its window start.
+        # wait until the radio has room, and then carries the window start in
+        # force (section 6.4 as mended): it must still be issued, with any
+        # window start, on the radio of the queue's last batch.
         waiting = sum(1 for pending in (self.bars_expected, self.bars_optional)
                       for other in pending if other[0] == batch.radio)
         if queue.bar_deferred:
@@ -1366,6 +1369,7 @@ class Model:
             entry = (batch.radio, batch.sta, batch.tid, queue.window_start())
             if waiting >= 2:
                 queue.bar_deferred = True
+                queue.bar_owed = queue.bar_owed or bool(certain and not unsure)
                 self.bars_optional.append(entry)
             elif certain and not unsure:
                 self.bars_expected.append(entry)
@@ -1459,6 +1463,8 @@ class Model:
         deferred = queue is not None and queue.bar_deferred
         if deferred:
             queue.bar_deferred = False
+        if queue is not None:
+            queue.bar_owed = False
         for pending in (self.bars_expected, self.bars_optional):
             if entry in pending:
                 pending.remove(entry)
@@ -1524,6 +1530,7 @@ class Model:
                 self._recount(frame)
         for tid in range(8):
             queue = self.queue(sta, tid)
+            queue.bar_owed = False
             queue.fresh.clear()
             queue.retries.clear()
             queue.next_sn = 0
@@ -1567,6 +1574,9 @@ class Model:
         if self.bars_expected:
             self.fail(f"BlockAckReq requests never seen (radio, sta, tid, ssn):"
                       f" {self.bars_expected[:8]}")
+        owed = [queue.key for queue in self.queues.values() if queue.bar_owed]
+        if owed:
+            self.fail(f"deferred BlockAckReq requests never issued (sta, tid): {owed[:8]}")
         # With both request slots of a radio waiting, the request of a lifetime
         # release can leave merged with the one of the next completion
         merged = {}

@@ -1105,8 +1105,10 @@ async def twt_periods(dut):
 async def bar_slots(dut):
     """Three queues reach the retry limit while radio 0 holds i_bar_ready low.
 
-    Two requests wait in the radio's slots, and the third queue's request
-    follows its next completion with the window start then in force.
+    Two requests wait in the radio's slots. Under section 6.4 as mended, the
+    third queue's request is issued once the radio has room, with the window
+    start in force, and the queue's next completion, which acknowledges its
+    frame, issues none.
     """
     env = await start(dut, watchdog_cycles=80000)
     await env.configure_ac(VI, retry=1)
@@ -1131,11 +1133,11 @@ async def bar_slots(dut):
     radio.bar.pause = False
     await env.cycles(200)
     held = [(bar.sta, bar.tid, bar.ssn) for index, bar, _ in env.watch.bars if index == 0]
-    if held != [(90, 4, 1), (91, 4, 1)]:
-        problems.append(f"requests after i_bar_ready rose {held}, expected (90, 4, 1) and"
-                        f" (91, 4, 1)")
+    if held != [(90, 4, 1), (91, 4, 1), (92, 4, 1)]:
+        problems.append(f"requests after i_bar_ready rose {held}, expected (90, 4, 1),"
+                        f" (91, 4, 1) and (92, 4, 1)")
 
-    # The next completion of the third queue issues its request
+    # The next completion of the third queue acknowledges its frame and issues none
     desc = env.send(92, 4, 200)
     await env.ingress_idle()
     taken = await batch(env, 0, VI, TXOP_FULL, "station 92 again")
@@ -1144,9 +1146,9 @@ async def bar_slots(dut):
     await env.cycles(200)
     later = [(bar.sta, bar.tid, bar.ssn) for index, bar, _ in env.watch.bars if index == 0]
     env.report("BlockAckReq requests of radio 0", [("held", held), ("after", later)])
-    if later[len(held):] != [(92, 4, 2)]:
+    if later[len(held):] != []:
         problems.append(f"requests after the next completion of station 92"
-                        f" {later[len(held):]}, expected (92, 4, 2)")
+                        f" {later[len(held):]}, expected none")
     await finish(env)
     assert not problems, "; ".join(problems)
 
