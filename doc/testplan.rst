@@ -502,7 +502,9 @@ while the MPDUs dequeued lag 0.28 per cycle. It requires, in the window:
   batch for this: the window dequeues about 11,000 MPDUs, which at the
   former limit of 32 fill only about 350 batches, too few to reach every
   station once; at 8 they fill about 1,400, more than one pass of the rings.
-* the buffer 85% to 95% full throughout.
+* the buffer 85% to 95% full throughout. The fill steps halve the blocks
+  still to fill, so that the fill stops within about 64 descriptors of 90%
+  (steps of 0.9 of them overshot to 94%, and the window then reached 95.2%).
 
 ``top_target_throughput_eager`` measures the same target with radios that ask
 whenever they may, which the paced radios hide: a completion path slower

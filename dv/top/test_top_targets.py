@@ -67,12 +67,18 @@ EDGE        = 4
 THROUGHPUT_MPDUS = 8  # MPDU limit, so that the window's batches go round every station
 
 
-async def fill_buffer(env, goal, make):
-    """Send descriptors from make(index), radios off, until FREE_BLOCKS falls to goal."""
+async def fill_buffer(env, goal, make, gain=0.9):
+    """Send descriptors from make(index), radios off, until FREE_BLOCKS falls to goal.
+
+    Each step sends gain x SLOTS descriptors per block still to fill. A queue
+    holds up to three blocks more than its slots need, so a gain of 0.9
+    overshoots the goal by a few percent; 0.5 stops within about 64
+    descriptors of it.
+    """
     fill = 0
     free = await env.free_blocks()
     while free > goal:
-        step = max(64, min(4096, int((free - goal) * SLOTS * 0.9)))
+        step = max(64, min(4096, int((free - goal) * SLOTS * gain)))
         for _ in range(step):
             env.send(*make(fill))
             fill += 1
@@ -125,7 +131,7 @@ async def target_throughput(dut):
     # Fill with the radios off, in steps, until FREE_BLOCKS shows the fill
     fill, free_start = await fill_buffer(
         env, N_BLOCK * (1 - FILL * scale()),
-        lambda index: (stations[index % N_STA], 0, rng.randint(60, 1500)))
+        lambda index: (stations[index % N_STA], 0, rng.randint(60, 1500)), gain=0.5)
 
     # Offered load for the window and a little beyond
     window = scaled(WINDOW)
