@@ -185,7 +185,7 @@ TESTS += [
 TESTS += [
     top_test("top_sched_scale", "test_top_sched", seed=81, timeout=3600,
              plusargs=("+sched=scale",),
-             known_issue="first MPDU up to 97 cycles after the request, while a wave of sleep "
+             known_issue="first MPDU up to 101 cycles after the request, while a wave of sleep "
                          "commits clears the front of ring (0, BE)",
              known_failure=LATE),
     top_test("top_sched_rv01", "test_top_sched", seed=82, timeout=2400,

@@ -107,6 +107,15 @@ async def latency_at_scale(dut):
     feeder = Feeder(env, levels, length=100, period=100).start()
     await env.ingress_idle()
     await env.wait_cycles(4000)
+    # The steady queues at their levels before the first request, so that the
+    # station with the MPDU limit of 1,024 can fill a batch of 1,024: the feeder
+    # fills at well under one descriptor per cycle, and a request that came
+    # sooner took the 735 frames then queued
+    fill_start = env.cycle
+    while any(len(env.model.queue(sta, tid).fresh) < level
+              for (sta, tid), level in levels.items()):
+        assert env.cycle - fill_start < 100000, "steady queues not filled in 100,000 cycles"
+        await env.wait_cycles(500)
 
     async def waves():
         sleepers = [sta for sta in churn if cfgs[sta].sleep]

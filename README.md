@@ -121,7 +121,8 @@ target clock.
 
 | Quantity | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Enqueue and dequeue rate, 1,024 stations, buffer 92% to 94% full, 10% loss | 120 M/s each | 120.0 M/s enqueue, 134.6 M/s dequeue | `make test` (`top_target_throughput`) |
+| Enqueue and dequeue rate, 1,024 stations all served in the window, buffer 91% to 94% full, 10% loss | 120 M/s each | 120.0 M/s enqueue (every offered descriptor), 134.3 M/s dequeue | `make test` (`top_target_throughput`) |
+| The same with radios that ask whenever they may and return completions 0 to 40 cycles after the batch | 120 M/s admitted, dequeued and completed | 103.9 M/s admitted, 205.5 M/s dequeued, 53.5 M/s completed; `o_ba_tready` low up to 1,646 cycles with a completion offered (fails) | `make test` (`top_target_throughput_eager`) |
 | First MPDU after the request, three radios at once, and MPDU rate within batches of 1 to 1,024 MPDUs | 40 cycles, 0.8 per cycle | 24 cycles, 0.992 per cycle | `make test` (`top_target_batch`) |
 | First MPDU after every request, scheduler cases | 40 cycles | up to 108 cycles (known issue) | `make test` (`top_sched_*`, `top_plan_latency`) |
 | Airtime share, 64 stations, weights 1 to 4, deployment frame lengths, 4,000 batches | within 3% | one station off by 119% (known issue) | `make test` (`top_target_fairness_deploy`) |
@@ -171,7 +172,7 @@ pattern.
   no candidate presented, because the lane then waits for one (section 7.4 of
   `doc/interface.rst`). In `top_plan_latency` (`twt_group_end`, 108 cycles)
   32 stations whose TWT period ends together leave the front of ring (0, BE)
-  one job at a time. In `top_sched_scale` (up to 97 cycles, 8 requests) a
+  one job at a time. In `top_sched_scale` (up to 101 cycles, 5 requests) a
   wave of sleep commits reaches the front of ring (0, BE). Most of these
   requests wait for the front to be cleared, and a few drop one to three
   sleepers that reached the front after their commit. Before the rings
