@@ -256,7 +256,6 @@ def main():
                 note = f"  [known issue: {test.known_issue}]"
             else:
                 counts["fail"] += 1
-                statuses[test.name] = status + "_not_waived"
                 note = f"  [known issue not waived: {why}]"
         else:
             counts["pass" if passed else "fail"] += 1

@@ -309,6 +309,8 @@ TESTS += RX_TESTS
 # Long tests that make coverage leaves out. They were removed from a run of
 # the whole list longest first, each only when the remaining tests still
 # reached every line, branch and cover point that the whole list reached.
+# top_target_throughput_eager and top_defect_lossless_tick480 came after the
+# list already reached every one, so they are left out as long tests too.
 # make test runs them as usual, and make coverage COVERAGE_ALL=1 runs them on
 # Verilator too.
 COVERAGE_SKIP = frozenset({
@@ -317,7 +319,7 @@ COVERAGE_SKIP = frozenset({
     "top_sched_events_toggle", "top_stress_cases", "top_sched_rv01", "atf_smoke",
     "top_plan_cases_fairness", "top_sched_rv02", "top_target_fairness", "top_sched_rv04",
     "top_sched_out_at_close", "top_plan_cases", "rx_review_rx02", "rx_target_throughput",
-    "rx_target_latency",
+    "rx_target_latency", "top_target_throughput_eager", "top_defect_lossless_tick480",
 })
 
 # Soak seeds, listed only for make soak
