@@ -907,8 +907,10 @@ block computes it with 8 fraction bits, within 0.05% of the exact value.
 10.1 Access rules
 -----------------
 
-The APB4 port answers every access with ``o_pready`` high in its access phase
-(no wait states). Registers are 32 bits wide at word-aligned addresses. An
+Outside reset the APB4 port answers every access with ``o_pready`` high in its
+access phase (no wait states). ``o_pready`` is low from the first rising edge
+of ``i_clk`` with ``i_rst_n`` low up to and including the first rising edge with
+``i_rst_n`` high, so no access completes at those edges. Registers are 32 bits wide at word-aligned addresses. An
 access returns ``o_pslverr`` and has no effect when it addresses no register,
 is not word-aligned, writes a read-only register, writes with ``i_pstrb`` other
 than ``4'b1111``, writes a command that is refused, or reads a counter or TIM
@@ -1230,8 +1232,8 @@ reset, and the host must treat every descriptor it had written as lost.
 From the first rising edge of ``i_clk`` with ``i_rst_n`` low, and while it stays
 low, every ``valid`` output and every ``ready`` output is low. After reset the block clears its tables in a sweep of at most 12,288
 cycles. Until the sweep ends, ``o_ing_tready``, ``o_req_ready``, ``o_ba_tready`` and
-``o_rate_ready`` stay low. The APB port works from the first cycle after reset,
-as section 10.1 describes. ``STATUS.INIT_DONE`` and ``IRQ_STATUS.INIT_DONE`` are
+``o_rate_ready`` stay low. The APB port completes accesses from the second rising
+edge with ``i_rst_n`` high, as section 10.1 describes. ``STATUS.INIT_DONE`` and ``IRQ_STATUS.INIT_DONE`` are
 set when the sweep ends.
 
 13. Performance

@@ -61,6 +61,7 @@ TESTS = [
 # ============================================================================
 TESTS += [
     Test("csr_regs", "aud_csr", ("rtl/aud_csr.f",), ("unit.csr.test_aud_csr",), timeout=600),
+    Test("csr_reset_access", "aud_csr", ("rtl/aud_csr.f",), ("unit.csr.test_aud_csr_reset",)),
 ]
 
 # ============================================================================

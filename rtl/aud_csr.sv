@@ -159,6 +159,8 @@ module aud_csr
 
   logic        setup;
   logic        access;
+  logic        pready_r;
+  logic        transfer;
   logic        wr;
   logic        rd;
   logic [11:0] addr;
@@ -174,6 +176,7 @@ module aud_csr
 
   assign setup       = i_psel && !i_penable;
   assign access      = i_psel && i_penable;
+  assign transfer    = access && pready_r;
   assign addr        = i_paddr;
   assign aligned     = addr[1:0] == 2'b00;
   assign full_strobe = i_pstrb == 4'b1111;
@@ -278,8 +281,8 @@ module aud_csr
   end
 
   assign error = refused;
-  assign wr    = access && i_pwrite && !error;
-  assign rd    = access && !i_pwrite;
+  assign wr    = transfer && i_pwrite && !error;
+  assign rd    = transfer && !i_pwrite;
 
   // ==========================================================================
   // Read data
@@ -347,9 +350,19 @@ module aud_csr
     endcase
   end
 
-  assign o_pready  = 1'b1;
+  // Ready from the first edge out of reset, so that no access completes while
+  // the registers behind it are held in reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pready_r <= 1'b0;
+    end else begin
+      pready_r <= 1'b1;
+    end
+  end
+
+  assign o_pready  = pready_r;
   assign o_prdata  = (rd && !error) ? rdata : '0;
-  assign o_pslverr = access && error;
+  assign o_pslverr = transfer && error;
 
   // ==========================================================================
   // Register writes
@@ -561,6 +574,7 @@ module aud_csr
       i_del_done |-> del_busy_r);
   a_num_sta_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       num_sta_r != '0 && num_sta_r <= STAN_W'(N_STA));
+  a_pready_reset : assert property (@(posedge i_clk) !i_rst_n |=> !o_pready);
 `endif
 
 endmodule

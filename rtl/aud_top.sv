@@ -565,6 +565,16 @@ module aud_top
       !init_done |-> o_ba_tready == '0);
   a_rate_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !init_done |-> !o_rate_ready);
+
+  // Every handshake output low from the first edge in reset
+  a_ing_reset : assert property (@(posedge i_clk) !i_rst_n |=> !o_ing_tready);
+  a_egr_reset : assert property (@(posedge i_clk) !i_rst_n |=> !o_egr_tvalid);
+  a_rate_reset : assert property (@(posedge i_clk) !i_rst_n |=> !o_rate_ready);
+  a_apb_reset : assert property (@(posedge i_clk) !i_rst_n |=> !o_pready);
+  a_req_reset : assert property (@(posedge i_clk) !i_rst_n |=> o_req_ready == '0);
+  a_mpdu_reset : assert property (@(posedge i_clk) !i_rst_n |=> o_mpdu_tvalid == '0);
+  a_ba_reset : assert property (@(posedge i_clk) !i_rst_n |=> o_ba_tready == '0);
+  a_bar_reset : assert property (@(posedge i_clk) !i_rst_n |=> o_bar_valid == '0);
 `endif
 
 endmodule
