@@ -517,7 +517,7 @@ catches up in about log2(k) + 1 visits, at most 32.
 Egress backpressure stalls only the sources of completion records: the
 admission of invalid or dropped descriptors, and the completion walk. A
 stalled walk holds the busy flag of its queue, so lanes skip that queue and
-keep serving others. Ingress stalls only for lossless descriptors when no
+keep serving others. Ingress stalls only for valid lossless descriptors when no
 block is free, or while the enqueue path is full. Free blocks always return
 once completions are taken, because releases never need a new block: the
 walk compacts in place. A radio that stops accepting MPDU beats stalls only

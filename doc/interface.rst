@@ -448,7 +448,8 @@ station-TID (queued, outstanding and retry descriptors not yet returned), and
   ``DROPPED`` (tail drop) and counted in the station's dropped counter.
 * A management or EAPOL descriptor forms the lossless class. It is admitted when
   ``F > 0``, whatever ``Q`` and ``H``. When ``F`` is 0 the ingress holds
-  ``o_ing_tready`` low until a block is free. It is never dropped.
+  ``o_ing_tready`` low until a block is free. It is never dropped. A data
+  descriptor or an invalid one is never held for a block.
 
 Admission handles one descriptor per cycle. ``F`` is reduced by one for every
 admitted descriptor that has not yet been written into the buffer, so an

@@ -114,6 +114,7 @@ TESTS += [
     Test("ing_unit", "aud_ing", ("rtl/aud_ing.f",), ("unit.ing.test_aud_ing",)),
     Test("ing_unit_random_init", "aud_ing", ("rtl/aud_ing.f",), ("unit.ing.test_aud_ing",),
          seed=2, random_init=True),
+    Test("ing_no_free_block", "aud_ing", ("rtl/aud_ing.f",), ("unit.ing.test_aud_ing_nofree",)),
 ]
 
 TESTS += [

@@ -66,6 +66,7 @@ module aud_ing
     logic               occ;       // occupancy decrement, no descriptor
     logic               invalid;
     logic               lossless;
+    logic               no_block;  // accepted with no free block in reserve
     desc_t              desc;
     logic [AC_W-1:0]    ac;
     logic [TS_W-1:0]    ts;
@@ -97,6 +98,7 @@ module aud_ing
   // Acceptance
   // ==========================================================================
 
+  desc_t             desc_in;
   logic              init_ok;
   logic [       3:0] valid_r;  // stages 0 to 3
   op_t               op_r                      [4];
@@ -110,6 +112,9 @@ module aud_ing
   logic              out_room;
   logic [  PEND_W:0] reserved;
   logic              block_room;
+  logic              in_lossless;
+  logic              in_valid;
+  logic              block_wait;
   logic              desc_room;
   logic              occ_pick;
   logic              desc_accept;
@@ -132,7 +137,14 @@ module aud_ing
   assign reserved = (PEND_W + 1)'(pending_r) + (PEND_W + 1)'(descs_ahead)
       - (PEND_W + 1)'(valid_r[3] && !op_r[3].occ);
   assign block_room = i_free_blocks > BLOCKN_W'(reserved);
-  assign desc_room = init_ok && out_room && block_room;
+
+  // Only a valid lossless descriptor waits for a block. Data is dropped and
+  // an invalid descriptor returned without one.
+  assign in_lossless = desc_in.cls == CLASS_MGMT || desc_in.cls == CLASS_EAPOL;
+  assign in_valid = STAN_W'(desc_in.sta) < i_num_sta && enable_r[desc_in.sta]
+      && desc_in.len != '0 && desc_in.len <= LEN_W'(MPDU_LEN_MAX);
+  assign block_wait = in_lossless && in_valid;
+  assign desc_room = init_ok && out_room && (block_room || !block_wait);
 
   // Decrements go first, except right after one while a descriptor waits.
   assign occ_pick = i_occ_valid && !(occ_last_r && i_tvalid && desc_room);
@@ -153,8 +165,7 @@ module aud_ing
   // Stage 0, validation and occupancy read
   // ==========================================================================
 
-  op_t   op_in;
-  desc_t desc_in;
+  op_t op_in;
 
   assign desc_in = desc_t'(i_tdata);
 
@@ -165,7 +176,8 @@ module aud_ing
     op_in.ts       = i_now_tu;
     op_in.count    = DESCN_W'(i_occ.count);
     op_in.ac       = tid_to_ac(desc_in.tid);
-    op_in.lossless = desc_in.cls == CLASS_MGMT || desc_in.cls == CLASS_EAPOL;
+    op_in.lossless = in_lossless;
+    op_in.no_block = !block_room;
     if (occ_accept) begin
       op_in.desc.sta = i_occ.queue[QUEUE_W-1:TID_W];
       op_in.desc.tid = i_occ.queue[TID_W-1:0];
@@ -177,9 +189,12 @@ module aud_ing
 
   assign stage0_queue = {op_r[0].desc.sta, op_r[0].desc.tid};
   // The delete of this cycle is looked at too, so that everything admitted
-  // for the station has left stage 3 when the drain count is taken.
+  // for the station has left stage 3 when the drain count is taken. A
+  // lossless descriptor let in with no block was invalid at its handshake and
+  // stays invalid, should the station or NUM_STA change in between.
   assign stage0_invalid = !op_r[0].occ
       && (STAN_W'(op_r[0].desc.sta) >= i_num_sta || !enable_r[op_r[0].desc.sta]
+          || (op_r[0].lossless && op_r[0].no_block)
           || (i_del_valid && i_del_sta == op_r[0].desc.sta)
           || op_r[0].desc.cls == CLASS_RSVD || op_r[0].desc.len == '0
           || op_r[0].desc.len > LEN_W'(MPDU_LEN_MAX));
@@ -505,11 +520,23 @@ module aud_ing
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(desc_accept && occ_accept))
   else $error("aud_ing: two operations in one cycle");
 
-  a_lossless_block :
+  a_admit_block :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid_r[2] && !op_r[2].occ && !op_r[2].invalid && op_r[2].lossless
-      |-> !blocks_left_r[BLOCKN_W] && blocks_left_r > (BLOCKN_W + 1)'(ahead_admit_r))
-  else $error("aud_ing: lossless descriptor admitted with no free block");
+      admit |-> !blocks_left_r[BLOCKN_W] && blocks_left_r > (BLOCKN_W + 1)'(ahead_admit_r))
+  else $error("aud_ing: descriptor admitted with no free block");
+
+  a_data_headroom :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      admit && !op_r[2].lossless
+      |-> !blocks_left_r[BLOCKN_W]
+          && blocks_left_r > (BLOCKN_W + 1)'($past(i_headroom)) + (BLOCKN_W + 1)'(ahead_admit_r))
+  else $error("aud_ing: data descriptor admitted into the headroom");
+
+  a_no_block_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[1] && !op_r[1].occ && op_r[1].no_block
+      |-> op_r[1].invalid || !op_r[1].lossless)
+  else $error("aud_ing: valid lossless descriptor let in with no free block");
 
   a_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -192,8 +192,9 @@ class Bench:
         self.now_history[self.now] = self.now_tu
         tready = int(dut.o_tready.value)
         occ_ready = int(dut.o_occ_ready.value)
-        if self.free == 0:
-            assert not tready, "descriptor taken with no free block"
+        if (self.free == 0 and self.desc_hold is not None and self.desc_hold.lossless
+                and self.expected_invalid(self.now, self.desc_hold) is False):
+            assert not tready, "lossless descriptor taken with no free block"
 
         if self.desc_hold is not None and tready:
             self.accepted.append(("desc", self.now, self.desc_hold))
@@ -620,7 +621,9 @@ async def reset_mid_traffic(dut):
     bench.free = 1
     bench.alphas = [-2, -2, -2, -2]
     bench.consume = 0.0
+    # One at a time, because data is not held for a block and a descriptor
+    # streamed behind another would see the single block taken and drop
     for tid in range(1, 8):
         bench.send(bench.new_desc(4, tid, CLASS_DATA, 100))
-    await bench.drain()
+        await bench.drain()
     assert bench.stats["admitted"] == 8
