@@ -98,27 +98,27 @@ module aud_ing
   // Acceptance
   // ==========================================================================
 
-  desc_t             desc_in;
-  logic              init_ok;
-  logic [       3:0] valid_r;  // stages 0 to 3
-  op_t               op_r                      [4];
-  logic              occ_last_r;
-  logic [PEND_W-1:0] pending_r;
-  logic [OUT_CW-1:0] enq_count;
-  logic [OUT_CW-1:0] rel_count;
-  logic [OUT_CW-1:0] cnt_count;
-  logic [       2:0] descs_ahead;
-  logic [OUT_CW-1:0] out_need;
-  logic              out_room;
-  logic [  PEND_W:0] reserved;
-  logic              block_room;
-  logic              in_lossless;
-  logic              in_valid;
-  logic              block_wait;
-  logic              desc_room;
-  logic              occ_pick;
-  logic              desc_accept;
-  logic              occ_accept;
+  desc_t              desc_in;
+  logic               init_ok;
+  logic  [       3:0] valid_r;  // stages 0 to 3
+  op_t                op_r                      [4];
+  logic               occ_last_r;
+  logic  [PEND_W-1:0] pending_r;
+  logic  [OUT_CW-1:0] enq_count;
+  logic  [OUT_CW-1:0] rel_count;
+  logic  [OUT_CW-1:0] cnt_count;
+  logic  [       2:0] descs_ahead;
+  logic  [OUT_CW-1:0] out_need;
+  logic               out_room;
+  logic  [  PEND_W:0] reserved;
+  logic               block_room;
+  logic               in_lossless;
+  logic               in_valid;
+  logic               block_wait;
+  logic               desc_room;
+  logic               occ_pick;
+  logic               desc_accept;
+  logic               occ_accept;
 
   assign init_ok = i_init_done && o_init_done;
 
@@ -484,11 +484,13 @@ module aud_ing
 `ifndef SYNTHESIS
   // The free count may already show the enqueue of three cycles ago, which
   // is still pending here, so that one is not counted twice.
-  logic [BLOCKN_W:0] blocks_left_r;
+  logic [ BLOCKN_W:0] blocks_left_r;
+  logic [BLOCK_W-1:0] headroom_d1_r;
 
   always_ff @(posedge i_clk) begin
     blocks_left_r <= (BLOCKN_W + 1)'(i_free_blocks) - (BLOCKN_W + 1)'(pending_r)
         + (BLOCKN_W + 1)'(handshake_r[FREE_LAG-2]);
+    headroom_d1_r <= i_headroom;
   end
 
   a_ing_stable :
@@ -529,7 +531,7 @@ module aud_ing
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       admit && !op_r[2].lossless
       |-> !blocks_left_r[BLOCKN_W]
-          && blocks_left_r > (BLOCKN_W + 1)'($past(i_headroom)) + (BLOCKN_W + 1)'(ahead_admit_r))
+          && blocks_left_r > (BLOCKN_W + 1)'(headroom_d1_r) + (BLOCKN_W + 1)'(ahead_admit_r))
   else $error("aud_ing: data descriptor admitted into the headroom");
 
   a_no_block_dropped :
