@@ -176,6 +176,17 @@ and sends its batch header only after the open, so a completion whose record
 is not yet stored always belongs to the open that the flag marks. The bitmap
 buffer stays allocated and ``ba_tready`` stays low during the hold.
 
+A walk end that owes a BlockAckReq pushes it into its radio's two-entry queue.
+When that queue is full or requests already wait, the queue is pushed on a
+stack of its radio instead, linked through the ``below`` field of the window
+entries, so each radio needs only its top and a flag in flops and every
+station-TID fits. A pop is issued into the window pipeline when the radio's
+queue has room, no pop of that radio is in flight and no walk end is in the
+pipeline, so no push moves the top under a pop and the room checked at issue
+is still there two cycles later. The pop reads the window entry and sends the
+request with the window start in force, or nothing when a flush has cleared the
+owed flag since.
+
 2.7 Candidates, close and deficits
 ----------------------------------
 
@@ -348,7 +359,8 @@ arrays are listed below.
    * - aud_bat
      - Window state, 8,192 entries
      - 1R1W
-     - Window start, next SN, busy, BlockAckReq pending and the batch record
+     - Window start, next SN, busy, BlockAckReq pending with its link on the
+       radio's stack of waiting requests, and the batch record
    * - aud_atf
      - Ring entries, 12 x 1,024 x 56, and ring links, 12 x 2 x 1,024 x 10
      - 1R1W

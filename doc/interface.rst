@@ -628,10 +628,18 @@ When a completion or a lifetime release returns a frame that had a sequence
 number without acknowledgement (status ``RETRY_LIMIT`` or ``EXPIRED``), one
 BlockAckReq request with the new window start is issued after that
 completion or release, on the radio of the queue's last batch. A completion and
-a sweep visit each issue at most one. Each radio holds up to two requests. When both are waiting, a further
-request of a queue is issued after that queue's next completion or release,
-with the window start then in force, so a radio should keep ``i_bar_ready``
-high.
+a sweep visit each issue at most one.
+
+Each radio holds up to two requests. A request that finds both places taken,
+or requests of its radio already waiting, waits for that radio and is issued
+once the radio has room, in any order among the requests waiting for it. A
+waiting request carries the window start in force when it takes its place on
+the radio. A queue has at most one waiting request. When the queue completes
+or releases again while its request waits, any request owed then is merged
+into the waiting one, which stays on its radio and carries the newer window
+start. When the queue is deleted while its request waits, the request is
+dropped. A radio should keep ``i_bar_ready`` high, because waiting requests
+wait for it without limit.
 
 6.5 Airtime
 -----------

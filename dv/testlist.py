@@ -82,6 +82,7 @@ TESTS += [
     Test("bat_unit", "aud_bat", ("rtl/aud_bat.f",), ("unit.bat.test_aud_bat",)),
     Test("bat_unit_random_init", "aud_bat", ("rtl/aud_bat.f",), ("unit.bat.test_aud_bat",),
          seed=2, defines=("AUD_RAM_RANDOM_INIT",), random_init=True),
+    Test("bat_bar_waiting", "aud_bat", ("rtl/aud_bat.f",), ("unit.bat.test_aud_bat_bar",)),
 ]
 
 TESTS += [

@@ -25,6 +25,9 @@ package aud_bat_pkg;
     logic               busy;
     logic               inflight;    // batch record stored, no completion yet
     logic               pending;     // BlockAckReq owed
+    logic               listed;      // on its radio's stack of waiting requests
+    logic               bottom;      // last on that stack
+    queue_t             below;       // next on that stack
     logic [RADIO_W-1:0] last_radio;  // radio of the last batch with MPDUs
     logic [SN_W-1:0]    ssn;
     logic [SN_W-1:0]    next_sn;
@@ -49,7 +52,8 @@ package aud_bat_pkg;
     OP_RELEASE = 3'd2,  // empty record, clear busy
     OP_MATCH   = 3'd3,  // completion lookup and claim
     OP_TAKE    = 3'd4,  // test-and-set for the station flush
-    OP_END     = 3'd5   // walk end, new window start, clear busy
+    OP_END     = 3'd5,  // walk end, new window start, clear busy
+    OP_BAR     = 3'd6   // waiting BlockAckReq, off its radio's stack
   } win_op_e;
 
   // Walk end update

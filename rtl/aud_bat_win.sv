@@ -122,6 +122,9 @@ module aud_bat_win
   stage_t                   s0;
   logic       [N_RADIO-1:0] lane_open_r;
   logic       [N_RADIO-1:0] lane_end;
+  logic       [N_RADIO-1:0] bar_grant;
+  logic       [N_RADIO-1:0] stack_some_r;
+  queue_t     [N_RADIO-1:0] stack_top_r;
 
   always_comb begin
     for (int c = 0; c < N_CTX; c++) begin
@@ -134,10 +137,11 @@ module aud_bat_win
 
   // Internal operations come first, they are rare and each one holds up a walk
   // or a radio.
-  assign internal_request = i_end_valid || i_take_valid || (i_match_valid != '0);
+  assign internal_request = i_end_valid || i_take_valid || (i_match_valid != '0)
+                          || (bar_grant != '0);
 
   assign match_pick  = N_RADIO'(rr_pick(8'(i_match_valid), {1'b0, match_last_r}, N_RADIO));
-  assign match_grant = (init_done_r && !i_end_valid && !i_take_valid)
+  assign match_grant = (init_done_r && !i_end_valid && !i_take_valid && bar_grant == '0)
                      ? match_pick : '0;
   assign ext_pick    = rr_pick(8'(ext_request), ext_last_r, N_EXT);
   assign ext_grant   = (init_done_r && !internal_request) ? ext_pick[N_EXT-1:0] : '0;
@@ -201,6 +205,14 @@ module aud_bat_win
       s0.op    = OP_TAKE;
       s0.queue = i_take_queue;
     end else begin
+      for (int r = 0; r < N_RADIO; r++) begin
+        if (bar_grant[r]) begin
+          s0_valid  = 1'b1;
+          s0.op     = OP_BAR;
+          s0.source = 2'(r);
+          s0.queue  = stack_top_r[r];
+        end
+      end
       for (int r = 0; r < N_RADIO; r++) begin
         if (match_grant[r]) begin
           s0_valid      = 1'b1;
@@ -378,6 +390,8 @@ module aud_bat_win
   logic                     bar_pending;
   logic       [N_RADIO-1:0] bar_full;
   logic       [N_RADIO-1:0] bar_push;
+  logic       [N_RADIO-1:0] stack_push;
+  logic                     stack_pop;
   bar_t                     bar_data;
   logic       [ WINC_W-1:0] win_code;
 
@@ -401,6 +415,8 @@ module aud_bat_win
     bar_pending = 1'b0;
     bar_push    = '0;
     bar_data    = '0;
+    stack_push  = '0;
+    stack_pop   = 1'b0;
 
     if (s2_valid_r) begin
       case (s2_r.op)
@@ -448,19 +464,38 @@ module aud_bat_win
           end else begin
             entry_nxt.ssn = s2_r.end_op.ssn_found ? s2_r.end_op.ssn : entry.next_sn;
             bar_pending   = entry.pending || s2_r.end_op.pending;
-            // A full request queue keeps the flag set for the next walk
+            // A request that finds its radio's queue full, or others waiting,
+            // goes on the radio's stack. One already there keeps its place.
             for (int r = 0; r < N_RADIO; r++) begin
-              if (bar_pending && (entry.last_radio == RADIO_W'(r)) && !bar_full[r]) begin
-                bar_push[r] = 1'b1;
+              if (bar_pending && !entry.listed && (entry.last_radio == RADIO_W'(r))) begin
+                if (!bar_full[r] && !stack_some_r[r]) begin
+                  bar_push[r] = 1'b1;
+                end else begin
+                  stack_push[r]    = 1'b1;
+                  entry_nxt.listed = 1'b1;
+                  entry_nxt.bottom = !stack_some_r[r];
+                  entry_nxt.below  = stack_top_r[r];
+                end
               end
             end
             entry_nxt.pending = bar_pending && (bar_push == '0);
-            bar_data.sta      = s2_id.sta;
-            bar_data.tid      = s2_id.tid;
-            bar_data.ssn      = entry_nxt.ssn;
+            bar_data.sta = s2_id.sta;
+            bar_data.tid = s2_id.tid;
+            bar_data.ssn = entry_nxt.ssn;
           end
           entry_nxt.busy = 1'b0;
           busy_event     = 1'b1;
+        end
+
+        // Room was checked at issue. A flush since the push leaves nothing owed.
+        OP_BAR: begin
+          entry_nxt.listed  = 1'b0;
+          entry_nxt.pending = 1'b0;
+          stack_pop         = 1'b1;
+          bar_push          = N_RADIO'(entry.pending) << s2_r.source;
+          bar_data.sta      = s2_id.sta;
+          bar_data.tid      = s2_id.tid;
+          bar_data.ssn      = entry.ssn;
         end
 
         default: ;
@@ -527,6 +562,58 @@ module aud_bat_win
   // ==========================================================================
   // BlockAckReq queues
   // ==========================================================================
+
+  // Waiting requests, one stack per radio, linked through the window entries.
+  // A pop is issued only with no walk end in the pipeline, so a push never
+  // moves the top under a pop in flight, and the radio's queue has room.
+  logic [N_RADIO-1:0] bar_popping;
+  logic [N_RADIO-1:0] bar_request;
+  logic               end_ahead;
+
+  assign end_ahead = (s1_valid_r && s1_r.op == OP_END) || (s2_valid_r && s2_r.op == OP_END);
+
+  always_comb begin
+    for (int r = 0; r < N_RADIO; r++) begin
+      bar_popping[r] = (s1_valid_r && s1_r.op == OP_BAR && s1_r.source == 2'(r))
+                    || (s2_valid_r && s2_r.op == OP_BAR && s2_r.source == 2'(r));
+      bar_request[r] = stack_some_r[r] && !bar_full[r] && !bar_popping[r];
+    end
+  end
+
+  always_comb begin
+    bar_grant = '0;
+    if (init_done_r && !i_end_valid && !i_take_valid && !end_ahead) begin
+      for (int r = N_RADIO - 1; r >= 0; r--) begin
+        if (bar_request[r]) begin
+          bar_grant = N_RADIO'(1) << r;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stack_some_r <= '0;
+    end else begin
+      for (int r = 0; r < N_RADIO; r++) begin
+        if (stack_push[r]) begin
+          stack_some_r[r] <= 1'b1;
+        end else if (stack_pop && s2_r.source == 2'(r) && entry.bottom) begin
+          stack_some_r[r] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int r = 0; r < N_RADIO; r++) begin
+      if (stack_push[r]) begin
+        stack_top_r[r] <= s2_r.queue;
+      end else if (stack_pop && s2_r.source == 2'(r)) begin
+        stack_top_r[r] <= entry.below;
+      end
+    end
+  end
 
   for (genvar r = 0; r < N_RADIO; r++) begin : g_bar
     logic       bar_empty;
@@ -650,9 +737,31 @@ module aud_bat_win
 
   a_one_issue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {o_end_grant, o_take_grant, o_match_grant, o_open_ready, o_rec_ready}
+      {o_end_grant, o_take_grant, bar_grant, o_match_grant, o_open_ready, o_rec_ready}
   ))
   else $error("aud_bat_win: two operations issued in one cycle");
+
+  a_bar_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (bar_push & bar_full) == '0 && $onehot0(
+      bar_push
+  ))
+  else $error("aud_bat_win: BlockAckReq pushed into a full queue");
+
+  a_bar_pop_top :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stack_pop |-> entry.listed && stack_some_r[s2_r.source]
+                    && stack_top_r[s2_r.source] == s2_r.queue)
+  else $error("aud_bat_win: pop of queue %0h not on top of its stack", s2_r.queue);
+
+  a_bar_push_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stack_push != '0 |-> !entry.listed && $onehot(stack_push))
+  else $error("aud_bat_win: queue %0h pushed twice", s2_r.queue);
+
+  a_bar_owed_listed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s2_valid_r && entry.pending |-> entry.listed)
+  else $error("aud_bat_win: request owed by queue %0h on no stack", s2_r.queue);
 
   a_no_issue_in_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -75,6 +75,9 @@ class Bench:
         self.exp_releases = deque()
         self.exp_ing = deque()
         self.exp_bar = [deque() for _ in range(N_RADIO)]
+        # Requests waiting for room on a radio, in any order: queue -> window
+        # starts it may carry
+        self.waiting_bar = [{} for _ in range(N_RADIO)]
         self.exp_corr = deque()
         self.exp_cnt = deque()
         self.exp_occ = deque()
@@ -360,10 +363,31 @@ class Bench:
             for radio in range(N_RADIO):
                 if bar_valid >> radio & 1:
                     bar = unpack(BAR, bits_of(word, radio * 25, 25))
-                    self.expect(self.exp_bar[radio], bar, f"BlockAckReq on radio {radio}")
+                    self.blockackreq(radio, bar)
                     self.counts["bars"] += 1
         if int(dut.o_del_done.value):
             self.delete_done()
+
+    def blockackreq(self, radio, bar):
+        if self.exp_bar[radio] and self.exp_bar[radio][0] == bar:
+            self.exp_bar[radio].popleft()
+            return
+        # A flush can leave a request listed on the radio it waited for
+        queue = queue_of(bar["sta"], bar["tid"])
+        waiting = self.waiting_radio(queue)
+        starts = self.waiting_bar[waiting].get(queue) if waiting is not None else None
+        window = self.window(queue)
+        assert starts is not None and window.pending and bar["ssn"] in starts, \
+            (f"cycle {self.cycle}: BlockAckReq on radio {radio} {bar}, expected "
+             f"{list(self.exp_bar[radio])[:1]} or one of {self.waiting_bar[radio]}")
+        del self.waiting_bar[waiting][queue]
+        window.pending = False
+
+    def waiting_radio(self, queue):
+        for radio in range(N_RADIO):
+            if queue in self.waiting_bar[radio]:
+                return radio
+        return None
 
     def expect(self, queue, seen, what):
         assert queue, f"cycle {self.cycle}: unexpected {what} {seen}"
@@ -482,11 +506,18 @@ class Bench:
         else:
             window.ssn = result.ssn if result.ssn is not None else window.next_sn
             window.pending |= result.unacked_sn
-            # Two requests already waiting fill the radio's queue: the flag stays
-            if window.pending and len(self.exp_bar[window.last_radio]) < 2:
-                self.exp_bar[window.last_radio].append({"sta": sta, "tid": tid,
-                                                        "ssn": window.ssn})
-                window.pending = False
+            # A full request queue, or requests already waiting, make this one
+            # wait on its radio. One waiting already takes the new window start.
+            waiting = self.waiting_radio(queue)
+            if window.pending and waiting is not None:
+                self.waiting_bar[waiting][queue].add(window.ssn)
+            elif window.pending:
+                radio = window.last_radio
+                if len(self.exp_bar[radio]) < 2 and not self.waiting_bar[radio]:
+                    self.exp_bar[radio].append({"sta": sta, "tid": tid, "ssn": window.ssn})
+                    window.pending = False
+                else:
+                    self.waiting_bar[radio][queue] = {window.ssn}
         if kind == "radio":
             run = job["job"]
             ac = tid_to_ac(tid)
@@ -656,6 +687,8 @@ class Bench:
                     and not any(self.jobs.values()) and not self.exp_releases
                     and not self.exp_corr and not self.exp_cnt and not self.exp_occ
                     and not any(self.exp_bar) and not self.ing_pending
+                    and not any(self.window(queue).pending
+                                for waiting in self.waiting_bar for queue in waiting)
                     and self.ing_current is None and not self.exp_ing
                     and not any(w.clearing for w in self.windows.values())
                     and not self.pulses and not self.deleting)
@@ -909,7 +942,7 @@ async def retry_limit_and_bar(dut):
     await bench.settle()
     assert bench.counts["bars"] == 2
 
-    # With radio 0's requests held, the third one waits for the queue's next walk
+    # With radio 0's requests held, the third one waits for room on the radio
     bench.ready["bar"] = 0.0
     targets = [queue_of(602, tid) for tid in (4, 5, 4 + 0)]
     targets[2] = queue_of(603, 4)
