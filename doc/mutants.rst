@@ -100,8 +100,8 @@ Id     Line                        Operator      Change
 The rows that left were all data mutants, and a draw of a single row takes
 a control operator, so the table then held 17 control and 13 data rows.
 
-Row 12 follows its line, which moved from 406 to 415 when ``aud_csr.sv``
-changed. Its text is unchanged.
+Rows 5, 12, 20, 26, 33, 39, 40 and 43 follow their lines, whose text is
+unchanged.
 
 Nine more rows left when the scheduler was rewritten on rings of servable
 stations and the builder's lanes were changed to match, because their lines
@@ -206,7 +206,7 @@ design document gives it, and kills it.
      - killed
      -
    * - 5
-     - ``aud_bat_win.sv:199``
+     - ``aud_bat_win.sv:203``
      - ``invert_condition``
      - ``end else if (o_take_grant) begin``
      - ``end else if (!(o_take_grant)) begin``
@@ -238,7 +238,7 @@ design document gives it, and kills it.
      - killed
      -
    * - 12
-     - ``aud_csr.sv:415``
+     - ``aud_csr.sv:428``
      - ``invert_condition``
      - ``end else if (ac_commit) begin``
      - ``end else if (!(ac_commit)) begin``
@@ -270,7 +270,7 @@ design document gives it, and kills it.
      - killed
      -
    * - 20
-     - ``aud_buf_qstate.sv:450``
+     - ``aud_buf_qstate.sv:458``
      - ``swap_add_sub``
      - ``nxt.send.slot  = {1'b0, cm_last_new[SLOT_W-1:0]} + 1'b1;``
      - ``nxt.send.slot  = {1'b0, cm_last_new[SLOT_W-1:0]} - 1'b1;``
@@ -310,7 +310,7 @@ design document gives it, and kills it.
      - waived
      - Equivalent, see section 7
    * - 26
-     - ``aud_agg_sweep.sv:589``
+     - ``aud_agg_sweep.sv:645``
      - ``swap_add_sub``
      - ``used_retries_r <= used_retries_r + 1'b1;``
      - ``used_retries_r <= used_retries_r - 1'b1;``
@@ -350,7 +350,7 @@ design document gives it, and kills it.
      - killed
      -
    * - 33
-     - ``aud_ing.sv:204``
+     - ``aud_ing.sv:219``
      - ``swap_add_sub``
      - ``assign free_wide = (SPAN_W + 1)'(i_free_blocks);``
      - ``assign free_wide = (SPAN_W - 1)'(i_free_blocks);``
@@ -390,7 +390,7 @@ design document gives it, and kills it.
      - killed
      -
    * - 39
-     - ``aud_ing.sv:183``
+     - ``aud_ing.sv:198``
      - ``swap_equality``
      - ``|| (i_del_valid && i_del_sta == op_r[0].desc.sta)``
      - ``|| (i_del_valid && i_del_sta != op_r[0].desc.sta)``
@@ -398,7 +398,7 @@ design document gives it, and kills it.
      - killed
      -
    * - 40
-     - ``aud_ing.sv:367``
+     - ``aud_ing.sv:382``
      - ``off_by_one``
      - ``cnt_in.amount      = MEAS_W'(1);``
      - ``cnt_in.amount      = MEAS_W'(2);``
@@ -414,7 +414,7 @@ design document gives it, and kills it.
      - killed
      -
    * - 43
-     - ``aud_ing.sv:85``
+     - ``aud_ing.sv:86``
      - ``stuck_reset``
      - ``enable_r <= '0;``
      - ``enable_r <= '1;``

@@ -106,6 +106,7 @@ TESTS += [
     Test("agg_unit", "aud_agg", ("rtl/aud_agg.f",), ("unit.agg.test_aud_agg",), timeout=600),
     Test("agg_unit_random_init", "aud_agg", ("rtl/aud_agg.f",), ("unit.agg.test_aud_agg",),
          seed=2, random_init=True, timeout=600),
+    Test("agg_sweep_lossless_head", "aud_agg", ("rtl/aud_agg.f",), ("unit.agg.test_aud_agg_floor",)),
 ]
 
 # ============================================================================

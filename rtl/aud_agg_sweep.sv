@@ -126,6 +126,9 @@ module aud_agg_sweep
   logic         [   TS_W-1:0] e1_age_r;
   logic         [   TS_W-1:0] e1_lead_age_r;
   logic         [   TS_W-1:0] e1_send_age_r;
+  logic                       e1_behind_r;
+  logic                       e1_floor_valid_r;
+  logic         [   TS_W-1:0] e1_floor_age_r;
   logic                       e1_move;
   logic                       e2_valid_r;
   queue_t                     e2_queue_r;
@@ -134,6 +137,9 @@ module aud_agg_sweep
   logic                       e2_pend_r;
   logic                       e2_stall;
   logic                       e2_fire;
+  logic                       e2_open;
+  logic         [  PCW+1:0]   stale_left_r;
+  queue_t                     stale_queue_r;
   peek_t                      peek;
   head_t                      head;
   logic         [ LIFE_W-1:0] lifetime;
@@ -141,6 +147,7 @@ module aud_agg_sweep
   logic                       expired_head;
   logic                       withheld;
   logic                       overdue_behind;
+  logic                       floor_passed;
 
   // Visit
   visit_state_e               state_r;
@@ -149,6 +156,7 @@ module aud_agg_sweep
   logic                       refused;
   logic         [ LIFE_W-1:0] lifetime_r;
   logic         [   SN_W-1:0] next_sn_r;
+  logic         [   TS_W-1:0] open_tu_r;
   logic                       have_info_r;
   logic                       last_in_r;
   logic                       stop_r;
@@ -159,6 +167,8 @@ module aud_agg_sweep
   logic         [MPDUN_W-1:0] used_fresh_r;
   logic         [  EXP_W-1:0] expired_r;
   ptr_t                       last_new_r;
+  logic                       floor_found_r;
+  logic         [   TS_W-1:0] floor_ts_r;
 
   // Beat stage
   logic                       beat_valid_r;
@@ -361,7 +371,7 @@ module aud_agg_sweep
   assign head     = (peek.retries != '0) ? peek.retry_head : peek.send_head;
   assign lifetime = i_ac_cfg[tid_to_ac(queue_head[TID_W-1:0])].lifetime;
 
-  assign e2_stall = e2_valid_r && e2_open_r && (state_r != W_IDLE);
+  assign e2_stall = e2_valid_r && e2_open && (state_r != W_IDLE);
   assign e2_fire  = e2_valid_r && !e2_stall;
   assign e1_move  = e1_valid_r && !e2_stall;
   assign pop      = !rsp_empty && (!e1_valid_r || e1_move);
@@ -388,17 +398,25 @@ module aud_agg_sweep
       e1_age_r      <= i_now_tu - head.ts;
       e1_lead_age_r <= i_lead_tu - head.ts;
       e1_send_age_r <= i_now_tu - peek.send_head.ts;
+      e1_behind_r   <= (peek.retries != '0 && peek.fresh != '0)
+                     || (peek.retries[DESCN_W-1:1] != '0) || (peek.fresh[DESCN_W-1:1] != '0);
+      e1_floor_valid_r <= peek.floor_valid;
+      e1_floor_age_r   <= i_now_tu - peek.floor_ts;
     end
   end
 
-  // E2: what the queue needs. A lossless head hides the frames behind it, so
-  // the queue is opened when that head or the send-pointer frame is older
-  // than the lifetime, and the scan marks whatever data frames are overdue.
+  // E2: what the queue needs. A lossless head hides the frames behind it.
+  // The last scan left a floor, the time stamp below which every data frame
+  // is marked, so the queue is opened only when frames lie behind the head,
+  // the head or the send-pointer frame is older than the lifetime, and the
+  // floor is too or is missing.
   assign aged = e1_backlog_r && (e1_lifetime_r != '0);
   assign expired_head = aged && !e1_lossless_r && (e1_age_r > TS_W'(e1_lifetime_r));
   assign withheld = aged && !e1_lossless_r && (e1_lead_age_r > TS_W'(e1_lifetime_r));
-  assign overdue_behind = aged && e1_lossless_r && ((e1_age_r > TS_W'(e1_lifetime_r))
-                        || (e1_both_r && e1_send_age_r > TS_W'(e1_lifetime_r)));
+  assign floor_passed = !e1_floor_valid_r || (e1_floor_age_r > TS_W'(e1_lifetime_r));
+  assign overdue_behind = aged && e1_lossless_r && e1_behind_r && floor_passed
+                        && ((e1_age_r > TS_W'(e1_lifetime_r))
+                            || (e1_both_r && e1_send_age_r > TS_W'(e1_lifetime_r)));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -416,6 +434,29 @@ module aud_agg_sweep
       e2_open_r   <= expired_head || overdue_behind || (e1_forced_r && e1_backlog_r);
       e2_forced_r <= e1_forced_r;
       e2_pend_r   <= withheld && !expired_head;
+    end
+  end
+
+  // Peeks answered before a visit's commit show the queue as it was, so they
+  // do not open it again. A forced one is dropped too, because the visit has
+  // released the marked head that the lane skipped. The commit and a peek are
+  // never granted in the same cycle.
+  assign e2_open = e2_open_r && !(stale_left_r != '0 && e2_queue_r == stale_queue_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stale_left_r <= '0;
+    end else if (o_commit_valid && i_commit_ready) begin
+      stale_left_r <= (PCW + 2)'(queue_count) + (PCW + 2)'(e1_valid_r) + (PCW + 2)'(e2_valid_r)
+                    - (PCW + 2)'(e2_fire);
+    end else if (e2_fire && stale_left_r != '0) begin
+      stale_left_r <= stale_left_r - 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_commit_valid && i_commit_ready) begin
+      stale_queue_r <= queue_r;
     end
   end
 
@@ -453,7 +494,7 @@ module aud_agg_sweep
     end else begin
       case (state_r)
         W_IDLE: begin
-          if (e2_valid_r && e2_open_r) begin
+          if (e2_valid_r && e2_open) begin
             state_r <= W_OPEN;
           end
         end
@@ -504,10 +545,11 @@ module aud_agg_sweep
   end
 
   always_ff @(posedge i_clk) begin
-    if (state_r == W_IDLE && e2_valid_r && e2_open_r) begin
+    if (state_r == W_IDLE && e2_valid_r && e2_open) begin
       queue_r    <= e2_queue_r;
       forced_r   <= e2_forced_r;
       lifetime_r <= i_ac_cfg[tid_to_ac(e2_queue_r[TID_W-1:0])].lifetime;
+      open_tu_r  <= i_now_tu;
     end
     if (state_r == W_RSP && i_open_rsp_valid) begin
       next_sn_r <= i_open_rsp.next_sn;
@@ -533,6 +575,20 @@ module aud_agg_sweep
   assign take = in_prefix_r && expired && (expired_r != EXP_W'(SWEEP_MAX));
   assign need_mark = !take && overdue && !beat_slot_r.expired;
   assign young = !beat_retry_r && (beat_slot_r.cls == CLASS_DATA) && !overdue && !take;
+
+  // Floor: the first data frame kept and not overdue. Retries come in
+  // admission order ahead of new frames, so none kept behind it is older.
+  // With none, frames admitted from the open on are the only candidates.
+  always_ff @(posedge i_clk) begin
+    if (state_r == W_RD_OPEN) begin
+      floor_found_r <= 1'b0;
+      floor_ts_r    <= open_tu_r;
+    end else if (beat_go && !floor_found_r && (beat_slot_r.cls == CLASS_DATA) && !overdue
+                 && !take) begin
+      floor_found_r <= 1'b1;
+      floor_ts_r    <= beat_slot_r.ts;
+    end
+  end
   assign beat_go   = beat_valid_r && !stop_r && (state_r == W_SCAN)
                    && !(need_mark && o_mark_valid && !i_mark_ready);
 
@@ -622,11 +678,13 @@ module aud_agg_sweep
   // ==========================================================================
 
   always_comb begin
-    o_commit          = '0;
-    o_commit.queue    = queue_r;
-    o_commit.retries  = used_retries_r;
-    o_commit.fresh    = used_fresh_r;
-    o_commit.last_new = last_new_r;
+    o_commit             = '0;
+    o_commit.floor_valid = 1'b1;
+    o_commit.floor_ts    = floor_ts_r;
+    o_commit.queue       = queue_r;
+    o_commit.retries     = used_retries_r;
+    o_commit.fresh       = used_fresh_r;
+    o_commit.last_new    = last_new_r;
 
     o_rec             = '0;
     o_rec.queue       = queue_r;

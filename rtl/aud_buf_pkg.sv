@@ -38,6 +38,8 @@ package aud_buf_pkg;
 
   // Queue state, one entry per station-TID. Retries start at slot 0 of head.
   typedef struct packed {
+    logic               floor_valid;  // floor_ts set by the last sweep commit
+    logic [TS_W-1:0]    floor_ts;     // no unmarked data frame is older
     logic               chain;        // the queue owns at least one block
     logic [BLOCK_W-1:0] head;
     xptr_t              tail;         // next free slot, slot 1 to 4

@@ -433,10 +433,18 @@ module aud_buf_qstate
           nxt.send.slot  = {1'b0, slot_wr_ptr[SLOT_W-1:0]};
           nxt.send_head  = head_of(s2_op_r.slot.ts, s2_op_r.slot.cls);
         end
+        // A frame behind a lone head, or a new head, gets a fresh floor from
+        // the sweep, so that no floor outlives the time stamp wrap
+        if ((cur.retries == '0 && cur.fresh[COUNT_W-1:1] == '0)
+            || (cur.fresh == '0 && cur.retries[COUNT_W-1:1] == '0)) begin
+          nxt.floor_valid = 1'b0;
+        end
       end
 
-      // Batch commit
+      // Batch commit. Only the sweep sets the floor.
       QOP_COMMIT: begin
+        nxt.floor_valid = s2_op_r.commit.floor_valid;
+        nxt.floor_ts    = s2_op_r.commit.floor_ts;
         nxt.retries     = cur.retries - COUNT_W'(cm_retries);
         nxt.out_retries = cur.out_retries + COUNT_W'(cm_retries);
         nxt.fresh       = cur.fresh - COUNT_W'(cm_fresh);
@@ -552,6 +560,8 @@ module aud_buf_qstate
     s3_wend_rsp_r <= wend_rsp;
     s3_qevt_data_r <= '{queue: s2_op_r.queue, backlog: !empty_after, head: head_after};
     s3_peek_r <= '{
+        floor_valid: cur.floor_valid,
+        floor_ts: cur.floor_ts,
         retries: cur.retries,
         fresh: cur.fresh,
         retry_head: cur.retry_head,

@@ -259,6 +259,8 @@ package aud_pkg;
 
   // Batch commit from a lane or the aging sweep
   typedef struct packed {
+    logic               floor_valid;  // sweep only, sets the queue's floor
+    logic [TS_W-1:0]    floor_ts;
     queue_t             queue;
     logic [MPDUN_W-1:0] retries;   // retry slots consumed, expired included
     logic [MPDUN_W-1:0] fresh;     // new slots consumed, expired included
@@ -357,6 +359,8 @@ package aud_pkg;
 
   // Queue-state read for the aging sweep
   typedef struct packed {
+    logic               floor_valid;
+    logic [TS_W-1:0]    floor_ts;    // no unmarked data frame is older
     logic [DESCN_W-1:0] retries;     // unsent retries
     logic [DESCN_W-1:0] fresh;       // unsent new frames
     head_t              retry_head;  // first retry, when retries != 0
