@@ -398,7 +398,7 @@ the file also checks the stream rules at every port in every cycle: ``valid``
 and data held until the transfer, ``o_egr_tlast`` high on every record,
 reserved fields zero in records and batch headers, ``sn`` zero when
 ``sn_valid`` is clear, ``o_req_ready`` low from a request to the last beat
-of its batch, and ``o_pready`` high in every APB access phase.
+of its batch, and ``o_pready`` high in every APB access phase outside reset.
 
 =============================  ==============  ==================================================
 Entry                          Sections        Rules and expected values
