@@ -240,8 +240,8 @@ older than ``LIFETIME`` too. Every sweep commit sets the floor to the time
 stamp of the first data frame it keeps that is not overdue, or to the time
 unit of its open when there is none. Retries are in admission order ahead of
 the new frames, so no data frame kept behind that one is older. A lane's
-commit clears the floor, and so does an enqueue behind a lone head or into an
-empty queue. A floor therefore lasts only while its head stays, and with
+commit that takes frames clears the floor, and so does an enqueue behind a
+lone head or into an empty queue. A floor therefore lasts only while its head stays, and with
 ``LIFETIME`` set it is renewed at a pass once it is older than ``LIFETIME``,
 well before the 16-bit time stamp wraps. A floor left while ``LIFETIME`` was
 zero is not renewed, and once ``LIFETIME`` is set again it can delay the marks

@@ -398,8 +398,8 @@ module aud_agg_sweep
       e1_age_r      <= i_now_tu - head.ts;
       e1_lead_age_r <= i_lead_tu - head.ts;
       e1_send_age_r <= i_now_tu - peek.send_head.ts;
-      e1_behind_r   <= (peek.retries != '0 && peek.fresh != '0)
-                     || (peek.retries[DESCN_W-1:1] != '0) || (peek.fresh[DESCN_W-1:1] != '0);
+      e1_behind_r      <= (peek.retries != '0 && peek.fresh != '0)
+                        || (peek.retries[DESCN_W-1:1] != '0) || (peek.fresh[DESCN_W-1:1] != '0);
       e1_floor_valid_r <= peek.floor_valid;
       e1_floor_age_r   <= i_now_tu - peek.floor_ts;
     end
@@ -437,10 +437,9 @@ module aud_agg_sweep
     end
   end
 
-  // Peeks answered before a visit's commit show the queue as it was, so they
-  // do not open it again. A forced one is dropped too, because the visit has
-  // released the marked head that the lane skipped. The commit and a peek are
-  // never granted in the same cycle.
+  // Peeks taken before a visit's commit show the queue as it was, so they do
+  // not open it again. A forced one is dropped too, because the visit has
+  // released the marked head that the lane skipped.
   assign e2_open = e2_open_r && !(stale_left_r != '0 && e2_queue_r == stale_queue_r);
 
   always_ff @(posedge i_clk) begin
@@ -589,6 +588,7 @@ module aud_agg_sweep
       floor_ts_r    <= beat_slot_r.ts;
     end
   end
+
   assign beat_go   = beat_valid_r && !stop_r && (state_r == W_SCAN)
                    && !(need_mark && o_mark_valid && !i_mark_ready);
 

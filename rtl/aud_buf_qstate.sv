@@ -441,10 +441,15 @@ module aud_buf_qstate
         end
       end
 
-      // Batch commit. Only the sweep sets the floor.
+      // Batch commit. Only the sweep sets the floor, and a lane that takes
+      // frames clears it.
       QOP_COMMIT: begin
-        nxt.floor_valid = s2_op_r.commit.floor_valid;
-        nxt.floor_ts    = s2_op_r.commit.floor_ts;
+        if (s2_op_r.commit.floor_valid) begin
+          nxt.floor_valid = 1'b1;
+          nxt.floor_ts    = s2_op_r.commit.floor_ts;
+        end else if (cm_retries != '0 || cm_fresh != '0) begin
+          nxt.floor_valid = 1'b0;
+        end
         nxt.retries     = cur.retries - COUNT_W'(cm_retries);
         nxt.out_retries = cur.out_retries + COUNT_W'(cm_retries);
         nxt.fresh       = cur.fresh - COUNT_W'(cm_fresh);

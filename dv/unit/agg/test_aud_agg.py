@@ -637,7 +637,8 @@ class Bench:
             self.sweep_commit(ctx, commit)
         else:
             self.lane_commit(c, ctx, commit)
-            self.queue(ctx.rd_queue).floor_valid = False
+            if commit["retries"] or commit["fresh"]:
+                self.queue(ctx.rd_queue).floor_valid = False
         self.apply_commit(ctx.rd_queue, commit["retries"], commit["fresh"])
 
     def lane_commit(self, r, ctx, commit):
