@@ -128,6 +128,7 @@ module aud_agg_sweep
   logic         [   TS_W-1:0] e1_send_age_r;
   logic                       e1_behind_r;
   logic                       e1_floor_valid_r;
+  logic                       e1_floor_none_r;
   logic         [   TS_W-1:0] e1_floor_age_r;
   logic                       e1_move;
   logic                       e2_valid_r;
@@ -401,6 +402,7 @@ module aud_agg_sweep
       e1_behind_r      <= (peek.retries != '0 && peek.fresh != '0)
                         || (peek.retries[DESCN_W-1:1] != '0) || (peek.fresh[DESCN_W-1:1] != '0);
       e1_floor_valid_r <= peek.floor_valid;
+      e1_floor_none_r  <= peek.floor_none;
       e1_floor_age_r   <= i_now_tu - peek.floor_ts;
     end
   end
@@ -413,7 +415,8 @@ module aud_agg_sweep
   assign aged = e1_backlog_r && (e1_lifetime_r != '0);
   assign expired_head = aged && !e1_lossless_r && (e1_age_r > TS_W'(e1_lifetime_r));
   assign withheld = aged && !e1_lossless_r && (e1_lead_age_r > TS_W'(e1_lifetime_r));
-  assign floor_passed = !e1_floor_valid_r || (e1_floor_age_r > TS_W'(e1_lifetime_r));
+  assign floor_passed = !e1_floor_valid_r
+                      || (!e1_floor_none_r && e1_floor_age_r > TS_W'(e1_lifetime_r));
   assign overdue_behind = aged && e1_lossless_r && e1_behind_r && floor_passed
                         && ((e1_age_r > TS_W'(e1_lifetime_r))
                             || (e1_both_r && e1_send_age_r > TS_W'(e1_lifetime_r)));
@@ -680,6 +683,7 @@ module aud_agg_sweep
   always_comb begin
     o_commit             = '0;
     o_commit.floor_valid = 1'b1;
+    o_commit.floor_none  = !floor_found_r;
     o_commit.floor_ts    = floor_ts_r;
     o_commit.queue       = queue_r;
     o_commit.retries     = used_retries_r;

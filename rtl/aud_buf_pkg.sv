@@ -38,8 +38,10 @@ package aud_buf_pkg;
 
   // Queue state, one entry per station-TID. Retries start at slot 0 of head.
   typedef struct packed {
-    logic               floor_valid;  // floor_ts set by the last sweep commit
-    logic [TS_W-1:0]    floor_ts;     // no unmarked data frame is older
+    logic               floor_valid;  // floor set by the last sweep commit
+    logic               floor_none;   // no unmarked data frame
+    logic [TS_W-1:0]    floor_ts;     // else none is older
+    logic               enq_open;     // data enqueued since the last open
     logic               chain;        // the queue owns at least one block
     logic [BLOCK_W-1:0] head;
     xptr_t              tail;         // next free slot, slot 1 to 4

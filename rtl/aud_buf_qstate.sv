@@ -433,6 +433,14 @@ module aud_buf_qstate
           nxt.send.slot  = {1'b0, slot_wr_ptr[SLOT_W-1:0]};
           nxt.send_head  = head_of(s2_op_r.slot.ts, s2_op_r.slot.cls);
         end
+        // Floor of the sweep, set by the first data frame after a clean read
+        if (s2_op_r.slot.cls == CLASS_DATA) begin
+          nxt.enq_open = 1'b1;
+          if (cur.floor_none) begin
+            nxt.floor_none = 1'b0;
+            nxt.floor_ts   = s2_op_r.slot.ts;
+          end
+        end
         // A frame behind a lone head, or a new head, gets a fresh floor from
         // the sweep, so that no floor outlives the time stamp wrap
         if ((cur.retries == '0 && cur.fresh[COUNT_W-1:1] == '0)
@@ -441,11 +449,18 @@ module aud_buf_qstate
         end
       end
 
+      QOP_OPEN: begin
+        nxt.enq_open = 1'b0;
+      end
+
       // Batch commit. Only the sweep sets the floor, and a lane that takes
       // frames clears it.
       QOP_COMMIT: begin
+        // Data enqueued during the sweep's read sits behind what it read, at or
+        // after the open's time unit
         if (s2_op_r.commit.floor_valid) begin
           nxt.floor_valid = 1'b1;
+          nxt.floor_none  = s2_op_r.commit.floor_none && !cur.enq_open;
           nxt.floor_ts    = s2_op_r.commit.floor_ts;
         end else if (cm_retries != '0 || cm_fresh != '0) begin
           nxt.floor_valid = 1'b0;
@@ -566,6 +581,7 @@ module aud_buf_qstate
     s3_qevt_data_r <= '{queue: s2_op_r.queue, backlog: !empty_after, head: head_after};
     s3_peek_r <= '{
         floor_valid: cur.floor_valid,
+        floor_none: cur.floor_none,
         floor_ts: cur.floor_ts,
         retries: cur.retries,
         fresh: cur.fresh,

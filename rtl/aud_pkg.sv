@@ -260,7 +260,8 @@ package aud_pkg;
   // Batch commit from a lane or the aging sweep
   typedef struct packed {
     logic               floor_valid;  // sweep only, sets the queue's floor
-    logic [TS_W-1:0]    floor_ts;
+    logic               floor_none;   // no data frame left unmarked
+    logic [TS_W-1:0]    floor_ts;     // else the oldest, or the open's time unit
     queue_t             queue;
     logic [MPDUN_W-1:0] retries;   // retry slots consumed, expired included
     logic [MPDUN_W-1:0] fresh;     // new slots consumed, expired included
@@ -360,7 +361,8 @@ package aud_pkg;
   // Queue-state read for the aging sweep
   typedef struct packed {
     logic               floor_valid;
-    logic [TS_W-1:0]    floor_ts;    // no unmarked data frame is older
+    logic               floor_none;  // no unmarked data frame
+    logic [TS_W-1:0]    floor_ts;    // else none is older
     logic [DESCN_W-1:0] retries;     // unsent retries
     logic [DESCN_W-1:0] fresh;       // unsent new frames
     head_t              retry_head;  // first retry, when retries != 0

@@ -63,7 +63,7 @@ RD_INFO = Struct(("retries", 17), ("fresh", 17))
 SLOT = Struct(("addr", 36), ("len", 14), ("cookie", 32), ("cls", 2), ("ts", 16), ("sn", 12),
               ("retry", 4), ("expired", 1))
 RD_BEAT = Struct(("ptr", 16), ("retry", 1), ("last", 1), ("slot", SLOT.width))
-COMMIT = Struct(("floor_valid", 1), ("floor_ts", 16), ("queue", 13), ("retries", 11), ("fresh", 11), ("last_new", 16))
+COMMIT = Struct(("floor_valid", 1), ("floor_none", 1), ("floor_ts", 16), ("queue", 13), ("retries", 11), ("fresh", 11), ("last_new", 16))
 BATCH_REC = Struct(("queue", 13), ("radio", 2), ("sweep", 1), ("tag", 8), ("ac", 2),
                    ("expired", 7), ("retries", 11), ("fresh", 11), ("first_sn", 12),
                    ("estimate", 32))
@@ -71,7 +71,7 @@ RECIP = Struct(("exp", 5), ("mant", 24))
 RCP_OP = Struct(("kind", 1), ("radio", 2), ("span", 18), ("bytes", 24), ("rate", 16),
                 ("recip", RECIP.width))
 HEAD = Struct(("ts", 16), ("lossless", 1))
-PEEK = Struct(("floor_valid", 1), ("floor_ts", 16), ("retries", 17), ("fresh", 17), ("retry_head", HEAD.width),
+PEEK = Struct(("floor_valid", 1), ("floor_none", 1), ("floor_ts", 16), ("retries", 17), ("fresh", 17), ("retry_head", HEAD.width),
               ("send_head", HEAD.width))
 DEF_UPD = Struct(("radio", 2), ("ac", 2), ("sta", 10), ("delta", 32))
 AC_CFG = Struct(("txop_limit", 18), ("quantum", 16), ("lifetime", 15), ("retry_limit", 4),
@@ -158,6 +158,7 @@ class Queue:
     refuse: bool = False  # open fails, as for a station being deleted
     outstanding: list = field(default_factory=list)
     floor_valid: bool = False  # from the last sweep commit, as the buffer keeps it
+    floor_none: bool = False   # no unmarked data frame
     floor_ts: int = 0
 
     def snapshot(self):
@@ -296,7 +297,8 @@ def sweep_judgement(queue, lifetime, now_tu, lead_tu):
         return expired, older(head, lead_tu) and not expired
     if len(queue.retries) + len(queue.fresh) < 2:
         return False, False
-    if queue.floor_valid and ((now_tu - queue.floor_ts) & 0xFFFF) <= lifetime:
+    if queue.floor_valid and (queue.floor_none
+                              or ((now_tu - queue.floor_ts) & 0xFFFF) <= lifetime):
         return False, False
     send = queue.fresh[0] if queue.retries and queue.fresh else None
     return older(head, now_tu) or (send is not None and older(send, now_tu)), False

@@ -717,9 +717,11 @@ class Bench:
         for frame, _ in ctx.snapshot:
             age = (self.now_tu - frame.ts) & 0xFFFF
             if (frame.cls == CLASS_DATA and not frame.expired and age <= lifetime
-                    and age > floor_age):
-                self.error(f"sweep floor {commit['floor_ts']} above unmarked frame {frame.ts}")
+                    and (commit["floor_none"] or age > floor_age)):
+                self.error(f"sweep floor {commit['floor_ts']} (none {commit['floor_none']}) "
+                           f"above unmarked frame {frame.ts}")
         queue.floor_valid = bool(commit["floor_valid"])
+        queue.floor_none = bool(commit["floor_none"])
         queue.floor_ts = commit["floor_ts"]
 
         # Peeks of the queue taken before the commit do not open it again
@@ -781,7 +783,8 @@ class Bench:
 
         word = PEEK.pack(retries=len(queue.retries), fresh=len(queue.fresh),
                          retry_head=head(queue.retries), send_head=head(queue.fresh),
-                         floor_valid=int(queue.floor_valid), floor_ts=queue.floor_ts)
+                         floor_valid=int(queue.floor_valid), floor_none=int(queue.floor_none),
+                         floor_ts=queue.floor_ts)
         lifetime = self.ac_cfg[tid_to_ac(index & 7)]["lifetime"]
         judgement = sweep_judgement(queue, lifetime, self.now_tu, self.lead_tu)
 
@@ -948,6 +951,9 @@ def fill(bench, index, count, length=(60, 1600), retries=0, ssn=0, win=2, classe
                             sn=(ssn + n) % SN_MOD if n < retries else 0,
                             retry_count=1 if n < retries else 0, expired=n < expired)
         (queue.retries if n < retries else queue.fresh).append(frame)
+        if queue.floor_none and cls == CLASS_DATA:
+            queue.floor_none = False
+            queue.floor_ts = frame.ts
     return queue
 
 

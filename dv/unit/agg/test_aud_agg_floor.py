@@ -46,9 +46,13 @@ async def marked_behind_lossless_head(dut):
     assert bench.sweep_visits == 1 and bench.marks == 40, \
         f"{bench.sweep_visits} sweep visits, {bench.marks} marks"
 
-    # Young frames behind the marked ones, then old enough to mark
+    # Young frames behind the marked ones, then old enough to mark. The first
+    # one sets the floor, as the buffer does at its enqueue.
+    assert queue.floor_valid and queue.floor_none
     for _ in range(5):
         queue.fresh.append(bench.frame(100, cls=CLASS_DATA))
+    queue.floor_none = False
+    queue.floor_ts = queue.fresh[-1].ts
     await run_passes(bench, PASSES)
     assert bench.sweep_visits == 1, f"{bench.sweep_visits} sweep visits before the frames age"
     # Time moves with no peek in flight, because the bench judges a peek with

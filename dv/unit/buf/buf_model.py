@@ -95,7 +95,7 @@ def pack_commit(queue, retries, fresh, last_new):
     return (value << PTR_W) | last_new
 
 
-COMMIT_BITS = 1 + TS_W + QUEUE_W + 2 * MPDUN_W + PTR_W
+COMMIT_BITS = 2 + TS_W + QUEUE_W + 2 * MPDUN_W + PTR_W
 INFO_BITS = 2 * COUNT_W
 BEAT_BITS = PTR_W + 2 + SLOT_BITS
 WBEAT_BITS = 2 + 1 + SLOT_BITS
