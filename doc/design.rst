@@ -230,26 +230,27 @@ a pipelined find-first), so a post is never lost and needs no backpressure.
 Posted queues are taken in turn, starting after the last one taken, so that a
 queue posted again after every visit cannot hold back the others.
 
-The sweep peeks one queue per cycle, with up to eight peeks in flight. It
-opens a queue whose data head has expired. A peek does not show the data
-behind a lossless head, so the queue state keeps a floor for each queue, a
-time stamp below which every data frame is marked. A queue with a lossless
-head is opened when frames lie behind that head, the head or the
-send-pointer frame is older than ``LIFETIME``, and the floor is missing or
-older than ``LIFETIME`` too. Every sweep commit sets the floor to the time
-stamp of the first data frame it keeps that is not overdue. Retries are in
-admission order ahead of the new frames, so no data frame kept behind that one
-is older. When there is none, the floor is marked empty and the next data
-frame enqueued sets it, or it takes the time unit of the open when data was
-enqueued during the read. A lane's
-commit that takes frames clears the floor, and so does an enqueue behind a
-lone head or into an empty queue. A floor therefore lasts only while its head stays, and with
-``LIFETIME`` set it is renewed at a pass once it is older than ``LIFETIME``,
-well before the 16-bit time stamp wraps. A floor left while ``LIFETIME`` was
-zero is not renewed, and once ``LIFETIME`` is set again it can delay the marks
-behind that head by up to one wrap (about 67 seconds). Peeks answered before a
-visit's commit show the queue as it was, so they do not open that queue
-again. A queue whose head a lane
+The sweep peeks one queue per cycle, with up to eight peeks in flight. It opens
+a queue whose data head has expired. A peek does not show the data behind a
+lossless head, so the queue state keeps a floor for each queue, a time stamp
+below which every data frame is marked. A queue with a lossless head is opened
+when frames lie behind that head, the head or the send-pointer frame is older
+than ``LIFETIME``, and the floor is missing or older than ``LIFETIME`` too.
+Every sweep commit sets the floor to the time stamp of the first data frame it
+keeps that is not overdue. Retries are in admission order ahead of the new
+frames, so no data frame kept behind that one is older. When there is none, the
+floor is marked empty and the next data frame enqueued sets it, or it takes the
+time unit of the open when data was enqueued during the read. A lane's commit
+that takes frames clears the floor, and so does an enqueue behind a lone head
+or into an empty queue. A floor therefore lasts only while its head stays, and
+with ``LIFETIME`` set it is renewed at a pass once it is older than
+``LIFETIME``, well before the 16-bit time stamp wraps. A floor left while
+``LIFETIME`` was zero is not renewed, and once ``LIFETIME`` is set again it can
+delay the marks behind that head by up to one wrap (about 67 seconds). Peeks
+answered before a visit's commit show the queue as it was, so they do not open
+that queue again.
+
+A queue whose head a lane
 skipped is peeked ahead of the pass, in turn with the posted queues, and
 opened when it holds a backlog, whatever the ``LIFETIME``, to release a head that was marked before
 ``LIFETIME`` was cleared or raised. The sweep holds each lane's skip until that

@@ -918,13 +918,14 @@ block computes it with 8 fraction bits, within 0.05% of the exact value.
 
 Outside reset the APB4 port answers every access with ``o_pready`` high in its
 access phase (no wait states). ``o_pready`` is low from the first rising edge
-of ``i_clk`` with ``i_rst_n`` low up to and including the first rising edge with
-``i_rst_n`` high, so no access completes at those edges. Registers are 32 bits wide at word-aligned addresses. An
-access returns ``o_pslverr`` and has no effect when it addresses no register,
-is not word-aligned, writes a read-only register, writes with ``i_pstrb`` other
-than ``4'b1111``, writes a command that is refused, or reads a counter or TIM
-word or writes a command register before ``STATUS.INIT_DONE`` is set.
-``i_pprot`` is ignored. Command registers read as zero.
+of ``i_clk`` with ``i_rst_n`` low up to and including the first rising edge
+with ``i_rst_n`` high, so no access completes at those edges. Registers are 32
+bits wide at word-aligned addresses. An access returns ``o_pslverr`` and has no
+effect when it addresses no register, is not word-aligned, writes a read-only
+register, writes with ``i_pstrb`` other than ``4'b1111``, writes a command that
+is refused, or reads a counter or TIM word or writes a command register before
+``STATUS.INIT_DONE`` is set. ``i_pprot`` is ignored. Command registers read as
+zero.
 
 10.2 Register map
 -----------------
