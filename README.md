@@ -387,6 +387,13 @@ Each line gives the issue and its reason. Tests marked as known issues in
   passed until due timeout checks were given priority over parked finds,
   which the proof of the timeout sweep's grant bound needed, and the finds
   then wait longer.
+- `rx_order_fragments_behind_move` fails its final drain in `make test`. The
+  reorder timeout is off and no BlockAckReq follows the last MPDUs, so the
+  27 MPDUs that the last window moves left held (station 1, TID 1) never
+  leave, and the drain still waits for them after 100,000 cycles. Every
+  descriptor that left before the drain had the status of the reference
+  model, and the test's closing check that each MSDU left `OLD` is not
+  reached.
 - While sessions hold frames with a reorder timeout set, the timeout sweep
   takes one pipeline slot in four, so the record rate is then below one per
   cycle. A frame past the window that moves it by one position costs about 9
