@@ -150,13 +150,13 @@ async def others_traffic(env, radio, stations, done):
         await env.cycles(env.rng.randint(*BEHIND_GAP) + 1)
 
 
-async def behind_run(env, rounds):
+async def behind_run(env, rounds, closing=()):
     """Radio 1 hands over the records of rounds, radios 0 and 2 other stations meanwhile."""
     done = Event()
     others = list(BEHIND_OTHERS)
     tasks = [cocotb.start_soon(others_traffic(env, radio, others[index::2], done))
              for index, radio in enumerate((0, 2))]
-    session = [record for mpdu, msdu in rounds for record in [mpdu] + msdu]
+    session = [record for mpdu, msdu in rounds for record in [mpdu] + msdu] + list(closing)
     sent = [env.send_nowait(1, record) for record in session]
     await sent[-1].done.wait()
     done.set()
@@ -209,6 +209,9 @@ async def fragments_behind_move(dut):
         rounds.append((env.mpdu(BEHIND_STA, BEHIND_TID, sn),
                        env.fragments(BEHIND_STA, BEHIND_TID, msdu_sn, count)))
         start = sn - win + 1
-    await behind_run(env, rounds)
+
+    # A closing BlockAckReq releases the MPDUs that the last moves left held
+    closing = [env.bar(BEHIND_STA, BEHIND_TID, start + win)]
+    await behind_run(env, rounds, closing)
     env.expect([(record, OLD) for _, msdu in rounds for record in msdu])
     await env.check_counters(BEHIND_STA, BEHIND_TID)
