@@ -670,8 +670,9 @@ module rx_reo_check
 
   // A session that holds frames carries its sweep flag, and a session with
   // the flag is in the sweep FIFO exactly once: in its RAM, on the way out
-  // of it, at its output, in a check operation in the buffer, the engine or
-  // queued for it, or in the push of the write stage
+  // of it, at its output, in a check or the skip it queued (last set) in the
+  // buffer, the engine or queued for it, or in the push, the follow-up or
+  // the check put back of the write stage
   localparam int SWEEP_AW = $clog2(N_SESS);
 
   logic [COUNT_W-1:0] sweep_copies[N_SESS];
@@ -689,6 +690,10 @@ module rx_reo_check
       sweep_copies[s] += COUNT_W'(u_reo.u_sweep.fetch_r[1]
           && u_reo.u_sweep.rd_data == SESS_W'(s));
       sweep_copies[s] += COUNT_W'(u_reo.u_step.f_sweep_r && wr.sess == SESS_W'(s));
+      sweep_copies[s] += COUNT_W'(u_reo.u_step.f_follow_r
+          && u_reo.u_step.f_follow_data_r.kind == OP_CHECK
+          && (!u_reo.u_step.f_follow_data_r.pass || u_reo.u_step.f_follow_data_r.last)
+          && u_reo.u_step.f_follow_data_r.sess == SESS_W'(s));
       for (int i = 0; i < N_SESS; i++) begin
         sweep_copies[s] += COUNT_W'(i < 32'(u_reo.u_sweep.count_r)
             && u_reo.u_sweep.u_fifo.g_flops.mem[SWEEP_AW'(u_reo.u_sweep.rd_ptr_r + SESS_W'(i))]
@@ -697,11 +702,14 @@ module rx_reo_check
       for (int i = 0; i < OPBUF_DEPTH; i++) begin
         entry = u_reo.u_issue.entry_r[i];
         sweep_copies[s] += COUNT_W'(op_live[i] && entry.kind == OP_CHECK
+            && (!entry.pass || entry.last)
             && entry.sess == SESS_W'(s));
       end
       sweep_copies[s] += COUNT_W'(eng_live && eng_op.kind == OP_CHECK
+          && (!eng_op.pass || eng_op.last)
           && eng_op.sess == SESS_W'(s));
       sweep_copies[s] += COUNT_W'(next_live && next_op.kind == OP_CHECK
+          && (!next_op.pass || next_op.last)
           && next_op.sess == SESS_W'(s));
       sweep_bad[s] = !((sessions[s].mapped == '0 || sessions[s].sweep)
           && sweep_copies[s] == COUNT_W'(sessions[s].sweep));
@@ -780,8 +788,8 @@ module rx_reo_check
 
   // The session state names that frame and its time once it is known. A
   // frame still pending has its time operation queued, and a search its
-  // find operation, at the write stage, in the buffer, parked or in the
-  // engine.
+  // find operation for the block that holds the frame, at the write stage,
+  // in the buffer, or still to come from the engine.
   logic [N_SESS-1:0] time_queued;
   logic [N_SESS-1:0] find_queued;
   logic [N_SESS-1:0] first_ok;
@@ -789,27 +797,23 @@ module rx_reo_check
   always_comb begin
     op_t entry;
     op_t follow;
+    logic engine_follow;
     follow = u_reo.u_step.f_follow_data_r;
     for (int s = 0; s < N_SESS; s++) begin
-      time_queued[s] = u_reo.u_step.f_follow_r && follow.kind == OP_TIME
+      engine_follow  = eng_live && u_reo.u_step.find_r && eng_op.sess == SESS_W'(s);
+      time_queued[s] = (u_reo.u_step.f_follow_r && follow.kind == OP_TIME
           && follow.sess == SESS_W'(s) && follow.desc.seq == sessions[s].first_sn
-          && follow.slot == first_slot[s];
+          && follow.slot == first_slot[s])
+          || (engine_follow && u_reo.u_step.pend_slot_r == first_slot[s]);
       find_queued[s] = (u_reo.u_step.f_follow_r && follow.kind == OP_FIND
-          && follow.sess == SESS_W'(s))
-          || (u_reo.u_step.f_park_r && wr.sess == SESS_W'(s))
-          || (eng_live && (u_reo.u_step.find_r || eng_op.kind == OP_FIND)
-          && eng_op.sess == SESS_W'(s));
-      for (int i = 0; i < PARK_DEPTH; i++) begin
-        find_queued[s] |= i < 32'(u_reo.u_issue.park_count_r)
-            && u_reo.u_issue.park_r[PARK_W'(u_reo.u_issue.park_head_r + PARK_W'(i))]
-            == SESS_W'(s);
-      end
+          && follow.sess == SESS_W'(s) && follow.desc.seq == sessions[s].first_sn)
+          || engine_follow;
       for (int i = 0; i < OPBUF_DEPTH; i++) begin
         entry = u_reo.u_issue.entry_r[i];
         if (op_live[i] && entry.sess == SESS_W'(s)) begin
           time_queued[s] |= entry.kind == OP_TIME && entry.desc.seq == sessions[s].first_sn
               && entry.slot == first_slot[s];
-          find_queued[s] |= entry.kind == OP_FIND;
+          find_queued[s] |= entry.kind == OP_FIND && entry.desc.seq == sessions[s].first_sn;
         end
       end
 
@@ -817,7 +821,10 @@ module rx_reo_check
       first_ok[s] = sessions[s].agr || sessions[s].mapped == '0;
       case (sessions[s].first)
         FIRST_NONE: first_ok[s] &= !first_found[s];
-        FIRST_SEARCH: first_ok[s] &= first_found[s] && find_queued[s];
+        FIRST_SEARCH: begin
+          first_ok[s] &= first_found[s] && find_queued[s]
+              && blk_of(first_sn[s]) == blk_of(sessions[s].first_sn);
+        end
         FIRST_PENDING: begin
           first_ok[s] &= first_found[s] && sessions[s].first_sn == first_sn[s] && time_queued[s];
         end

@@ -25,8 +25,6 @@ module rx_reo_sweep_check
     input logic              i_queued,
     input logic              i_follow_valid,
     input op_t               i_follow,
-    input logic              i_park,
-    input logic [SESS_W-1:0] i_park_sess,
 
     // Sweep pushes of the write stage
     input logic              i_push,
@@ -46,7 +44,6 @@ module rx_reo_sweep_check
   logic [SESS_W-1:0] check_sess;
   logic              issue_valid;
   op_t               issue_op;
-  logic              park_room;
 
   aud_rx_reo_issue u_issue (
       .i_clk         (i_clk),
@@ -69,9 +66,6 @@ module rx_reo_sweep_check
       .i_hold        (i_hold),
       .i_engine      (i_engine),
       .i_queued      (i_queued),
-      .i_park        (i_park),
-      .i_park_sess   (i_park_sess),
-      .o_park_room   (park_room),
       .o_issue_valid (issue_valid),
       .o_issue_op    (issue_op)
   );
@@ -94,22 +88,35 @@ module rx_reo_sweep_check
 
   // A session is pushed by its first hold or by the end of its check, so it
   // has one token from the push until its check operation leaves the buffer:
-  // in the FIFO, on the way out of it, at the output or in the buffer
+  // in the FIFO, on the way out of it, at the output or in the buffer. A
+  // check that queues a skip hands the token to it (last set), and a check
+  // or skip put back at the tail of the buffer keeps it.
   op_t               head_op;
   logic              room;
   logic [N_SESS-1:0] token_r;
+  logic              head_token;
+  logic              follow_token;
+  logic              handed_r;
+  logic [SESS_W-1:0] handed_sess_r;
 
-  assign head_op = u_issue.entry_r[u_issue.head_r];
-  assign room    = u_issue.room;
+  assign head_op      = u_issue.entry_r[u_issue.head_r];
+  assign room         = u_issue.room;
+  assign head_token   = head_op.kind == OP_CHECK && (!head_op.pass || head_op.last);
+  assign follow_token = i_follow_valid && i_follow.kind == OP_CHECK
+      && (!i_follow.pass || i_follow.last);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      token_r <= '0;
+      token_r  <= '0;
+      handed_r <= 1'b0;
     end else begin
+      handed_r      <= i_retire && head_token;
+      handed_sess_r <= head_op.sess;
       for (int s = 0; s < N_SESS; s++) begin
-        if (i_push && i_push_sess == SESS_W'(s)) begin
+        if ((i_push && i_push_sess == SESS_W'(s))
+            || (follow_token && i_follow.sess == SESS_W'(s))) begin
           token_r[s] <= 1'b1;
-        end else if (i_retire && head_op.kind == OP_CHECK && head_op.sess == SESS_W'(s)) begin
+        end else if (i_retire && head_token && head_op.sess == SESS_W'(s)) begin
           token_r[s] <= 1'b0;
         end
       end
@@ -143,7 +150,7 @@ module rx_reo_sweep_check
       for (int i = 0; i < OPBUF_DEPTH; i++) begin
         entry = u_issue.entry_r[OPBUF_W'(u_issue.head_r + OPBUF_W'(i))];
         copies[s] += COUNT_W'(i < 32'(u_issue.count_r) && entry.kind == OP_CHECK
-            && entry.sess == SESS_W'(s));
+            && (!entry.pass || entry.last) && entry.sess == SESS_W'(s));
       end
     end
 
@@ -157,10 +164,11 @@ module rx_reo_sweep_check
     end
     for (int i = 0; i < OPBUF_DEPTH; i++) begin
       entry = u_issue.entry_r[OPBUF_W'(u_issue.head_r + OPBUF_W'(i))];
-      tokens_ok &= i >= 32'(u_issue.count_r) || entry.kind != OP_CHECK || 32'(entry.sess) < N_SESS;
+      tokens_ok &= i >= 32'(u_issue.count_r) || entry.kind != OP_CHECK
+          || (entry.pass && !entry.last) || 32'(entry.sess) < N_SESS;
     end
 
-    tokens_ok &= 32'(u_sweep.count_r) <= N_SESS && 32'(u_issue.park_count_r) <= PARK_DEPTH
+    tokens_ok &= 32'(u_sweep.count_r) <= N_SESS
         && SWEEP_AW'(u_sweep.wr_ptr_r - u_sweep.rd_ptr_r) == SWEEP_AW'(u_sweep.count_r)
         && !(u_sweep.fetch_r[0] && u_sweep.fetch_r[1])
         && !(u_sweep.out_valid_r && u_sweep.fetch_r != '0)
@@ -270,16 +278,19 @@ module rx_reo_sweep_check
     timeout_r <= i_timeout;
   end
 
-  // The decide stage retires or flushes only an issued operation, queues an
-  // operation only beside the engine and parks a find only into room. A
-  // follow-up is a find or time operation and never overfills the buffer.
+  // The decide stage retires or flushes only an issued operation and queues
+  // an operation only beside the engine. A follow-up is a find, a time
+  // operation, a skip or a check put back, and never overfills the buffer. A
+  // follow-up takes a token only from the operation that held it and left
+  // last cycle, which then does not push its session.
   assign step_legal = (!i_retire || u_issue.issued_r != '0)
       && (!i_flush || (u_issue.issued_r != '0 && !i_retire))
-      && (!i_queued || i_engine)
-      && (!i_park || (32'(u_issue.park_count_r) < PARK_DEPTH && 32'(i_park_sess) < N_SESS));
+      && (!i_queued || i_engine);
   assign follow_legal = !i_follow_valid
-      || ((i_follow.kind == OP_FIND || i_follow.kind == OP_TIME)
-      && (32'(u_issue.count_r) < OPBUF_DEPTH || i_retire));
+      || ((i_follow.kind == OP_FIND || i_follow.kind == OP_TIME || i_follow.kind == OP_CHECK)
+      && (32'(u_issue.count_r) < OPBUF_DEPTH || i_retire)
+      && (!follow_token || (handed_r && i_follow.sess == handed_sess_r
+      && !(i_push && i_push_sess == handed_sess_r))));
 
 `ifdef FORMAL
   always_comb begin

@@ -5,6 +5,7 @@ rtl/aud_rx_reo_issue.sv
 rtl/aud_rx_reo_sweep.sv
 rtl/aud_rx_reo_read.sv
 rtl/aud_rx_reo_block.sv
+rtl/aud_rx_reo_first.sv
 rtl/aud_rx_reo_step.sv
 rtl/aud_rx_reo_queue.sv
 rtl/aud_rx_reo.sv

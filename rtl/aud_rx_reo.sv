@@ -84,9 +84,6 @@ module aud_rx_reo
   logic               hold;
   logic               engine;
   logic               queued;
-  logic               park;
-  logic  [SESS_W-1:0] park_sess;
-  logic               park_room;
   logic               c_busy;
   logic               issue_valid;
   op_t                issue_op;
@@ -139,9 +136,6 @@ module aud_rx_reo
       .i_hold        (hold),
       .i_engine      (engine),
       .i_queued      (queued),
-      .i_park        (park),
-      .i_park_sess   (park_sess),
-      .o_park_room   (park_room),
       .o_issue_valid (issue_valid),
       .o_issue_op    (issue_op)
   );
@@ -228,9 +222,6 @@ module aud_rx_reo
       .o_hold           (hold),
       .o_engine         (engine),
       .o_queued         (queued),
-      .i_park_room      (park_room),
-      .o_park           (park),
-      .o_park_sess      (park_sess),
       .o_eng_rd_en      (eng_rd_en),
       .o_eng_rd_page    (eng_rd_page),
       .o_wr             (wr),

@@ -33,11 +33,6 @@ module aud_rx_reo_issue
     input logic i_engine,
     input logic i_queued,
 
-    // Finds parked until the engine is free
-    input  logic              i_park,
-    input  logic [SESS_W-1:0] i_park_sess,
-    output logic              o_park_room,
-
     // Issue to the read stage
     output logic o_issue_valid,
     output op_t  o_issue_op
@@ -51,7 +46,6 @@ module aud_rx_reo_issue
   logic                       grant_rec;
   logic                       grant_grp;
   logic                       grant_check;
-  logic                       grant_park;
   logic                       prefer_grp_r;
   logic [$clog2(CHECK_GAP):0] check_wait_r;
   logic                       check_due;
@@ -61,7 +55,6 @@ module aud_rx_reo_issue
   op_t                        rec_op;
   op_t                        grp_op;
   op_t                        check_op;
-  op_t                        park_op;
   op_t                        push_op;
   logic                       push;
 
@@ -79,42 +72,6 @@ module aud_rx_reo_issue
   ) + 1)'(CHECK_GAP - 1));
 
   // ==========================================================================
-  // Parked finds
-  // ==========================================================================
-
-  logic [SESS_W-1:0] park_r       [PARK_DEPTH];
-  logic [PARK_W-1:0] park_head_r;
-  logic [PARK_W-1:0] park_tail_r;
-  logic [  PARK_W:0] park_count_r;
-
-  // The decide stage parks a find one cycle after it checks for room
-  assign o_park_room = (park_count_r + (PARK_W + 1)'(i_park)) < (PARK_W + 1)'(PARK_DEPTH);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      park_head_r  <= '0;
-      park_tail_r  <= '0;
-      park_count_r <= '0;
-    end else begin
-      park_head_r  <= park_head_r + PARK_W'(grant_park);
-      park_tail_r  <= park_tail_r + PARK_W'(i_park);
-      park_count_r <= park_count_r + (PARK_W + 1)'(i_park) - (PARK_W + 1)'(grant_park);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_park) begin
-      park_r[park_tail_r] <= i_park_sess;
-    end
-  end
-
-  always_comb begin
-    park_op      = '0;
-    park_op.kind = OP_FIND;
-    park_op.sess = park_r[park_head_r];
-  end
-
-  // ==========================================================================
   // Grants
   // ==========================================================================
 
@@ -122,14 +79,9 @@ module aud_rx_reo_issue
     grant_rec   = 1'b0;
     grant_grp   = 1'b0;
     grant_check = 1'b0;
-    grant_park  = 1'b0;
-    // A due check goes ahead of parked finds, which would otherwise hold it
-    // past its grant budget while they drain
     if (room) begin
       if (check_due) begin
         grant_check = 1'b1;
-      end else if (park_count_r != '0 && !i_engine) begin
-        grant_park = 1'b1;
       end else if (i_rec_valid && (!i_grp_valid || !prefer_grp_r || sta_tid_r != '0)) begin
         grant_rec = 1'b1;
       end else if (i_grp_valid) begin
@@ -228,8 +180,8 @@ module aud_rx_reo_issue
     check_op.sess = i_check_sess;
   end
 
-  assign push    = grant_rec || grant_grp || grant_check || grant_park;
-  assign push_op = grant_park ? park_op : (grant_check ? check_op : (grant_grp ? grp_op : rec_op));
+  assign push    = grant_rec || grant_grp || grant_check;
+  assign push_op = grant_check ? check_op : (grant_grp ? grp_op : rec_op);
 
   // ==========================================================================
   // Operation buffer
@@ -326,15 +278,9 @@ module aud_rx_reo_issue
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_flush || (issued_r != '0 && !i_retire))
   else $error("aud_rx_reo_issue: flush without an operation at the decide stage");
 
-  a_park_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      park_count_r <= (PARK_W + 1)'(PARK_DEPTH)
-      && !(i_park && park_count_r == (PARK_W + 1)'(PARK_DEPTH)))
-  else $error("aud_rx_reo_issue: parked find overflow");
-
   a_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {grant_rec, grant_grp, grant_check, grant_park}
+      {grant_rec, grant_grp, grant_check}
   ))
   else $error("aud_rx_reo_issue: two sources granted");
 `endif

@@ -12,8 +12,6 @@ package aud_rx_reo_pkg;
 
   localparam int OPBUF_DEPTH = 8;
   localparam int OPBUF_W = $clog2(OPBUF_DEPTH);
-  localparam int PARK_DEPTH = 8;  // finds parked while the engine works
-  localparam int PARK_W = $clog2(PARK_DEPTH);
   localparam int DIRQ_DEPTH = 4;
   localparam int RELQ_DEPTH = 3;
   localparam int ORDER_W = 4;  // age tags of the output queues
@@ -135,6 +133,24 @@ package aud_rx_reo_pkg;
     for (int index = PAGE_POS - 1; index >= 0; index--) begin
       if (bits[index]) begin
         result = (POS_W + 1)'(index);
+      end
+    end
+    return result;
+  endfunction
+
+  // Next mapped block after blk, no further than limit, or none
+  function automatic logic [BLK_W:0] next_mapped(input logic [MAP_ENT-1:0] mapped,
+                                                 input logic [BLK_W-1:0] blk,
+                                                 input logic [BLK_W-1:0] limit);
+    logic [  BLK_W:0] result;
+    logic [BLK_W-1:0] span;
+    logic [BLK_W-1:0] cand;
+    result = '0;
+    span   = limit - blk;
+    for (int step = MAP_ENT; step >= 1; step--) begin
+      cand = blk + BLK_W'(step);
+      if (mapped[idx_of(cand)] && BLK_W'(step) <= span) begin
+        result = {1'b1, cand};
       end
     end
     return result;

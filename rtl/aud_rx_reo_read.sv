@@ -154,11 +154,12 @@ module aud_rx_reo_read
     end
   end
 
-  // Frames and groups read their page here. Every other page read is the
+  // Every operation reads the page of the block of its sequence number
+  // here: a frame its own, a find the block it searches, a time operation
+  // and a skip the block of their frame. Every other page read is the
   // engine's, which reads only in a cycle with no operation at C.
   assign c_rd_idx = idx_of(blk_of(c_op_r.desc.seq));
-  assign c_rd           = c_valid_r && (c_op_r.kind == OP_MPDU || c_op_r.kind == OP_GRP)
-                        && c_st.mapped[c_rd_idx];
+  assign c_rd           = c_valid_r && c_st.mapped[c_rd_idx];
   assign o_page_rd_en = c_rd || i_eng_rd_en;
   assign o_page_rd_page = i_eng_rd_en ? i_eng_rd_page : c_st.page[c_rd_idx];
 

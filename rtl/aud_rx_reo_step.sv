@@ -47,11 +47,6 @@ module aud_rx_reo_step
     output logic o_engine,
     output logic o_queued,
 
-    // Finds parked until the engine is free
-    input  logic              i_park_room,
-    output logic              o_park,
-    output logic [SESS_W-1:0] o_park_sess,
-
     // Engine page reads
     output logic              o_eng_rd_en,
     output logic [PAGE_W-1:0] o_eng_rd_page,
@@ -82,26 +77,8 @@ module aud_rx_reo_step
   typedef enum logic [1:0] {
     PH_WAIT = 2'd0,
     PH_MOVE = 2'd1,
-    PH_RUN  = 2'd2,
-    PH_FIND = 2'd3
+    PH_RUN  = 2'd2
   } phase_e;
-
-  // Next mapped block after blk, no further than limit, or none
-  function automatic logic [BLK_W:0] next_mapped(
-      input logic [MAP_ENT-1:0] mapped, input logic [BLK_W-1:0] blk, input logic [BLK_W-1:0] limit);
-    logic [  BLK_W:0] result;
-    logic [BLK_W-1:0] span;
-    logic [BLK_W-1:0] cand;
-    result = '0;
-    span   = limit - blk;
-    for (int step = MAP_ENT; step >= 1; step--) begin
-      cand = blk + BLK_W'(step);
-      if (mapped[idx_of(cand)] && BLK_W'(step) <= span) begin
-        result = {1'b1, cand};
-      end
-    end
-    return result;
-  endfunction
 
   // ==========================================================================
   // Engine registers
@@ -115,6 +92,7 @@ module aud_rx_reo_step
   logic                              dir_done_r;
   logic                              final_r;
   logic                              find_r;
+  logic   [  SLOT_W-1:0]             pend_slot_r;
   logic                              need_r;
   logic   [   BLK_W-1:0]             need_blk_r;
   logic   [   BLK_W-1:0]             last_blk_r;
@@ -210,34 +188,72 @@ module aud_rx_reo_step
   logic [      10:0] win;
   logic              plain;
   logic              is_frame;
+  logic              is_skip;
   logic              held;
+  logic              queues_room;
   logic              room;
   logic              need_page;
   logic              can_hold;
-  logic [TIME_W-1:0] age;
+  logic [TIME_W-1:0] timeout;
   logic              expired;
+  logic              fill_expired;
 
   assign seq = op.desc.seq;
   assign offset = seq - st_in.start;
   assign win = win_size(st_in.win);
   assign is_frame = op.kind == OP_MPDU || op.kind == OP_GRP;
+  assign is_skip = op.kind == OP_CHECK && op.pass;
   assign plain = (op.kind == OP_MPDU && op.pass) || !op.desc.qos || !st_in.agr;
   assign held = mask_now[pos_of(seq)];
   // Only operations that can push a delivery entry wait for room. A time
   // operation must not wait, because its arrival time is read only once.
-  assign room = (i_dir_room && i_rel_room)
-              || !(is_frame || op.kind == OP_BAR || op.kind == OP_DEL || op.kind == OP_CHECK);
+  assign queues_room = i_dir_room && i_rel_room;
+  assign room = queues_room || !(is_frame || op.kind == OP_BAR || op.kind == OP_DEL || is_skip);
   assign need_page = !mapped_now;
   assign can_hold = (op.kind == OP_GRP || i_slot_valid) && (!need_page || i_page_valid);
-  assign age = i_now - st_in.first_time;
-  assign expired   = st_in.agr && st_in.first == FIRST_KNOWN && i_timeout[op.sess[TID_W-1:0]] != '0
-                   && age >= i_timeout[op.sess[TID_W-1:0]];
+  assign timeout = i_timeout[op.sess[TID_W-1:0]];
+  assign expired = st_in.agr && st_in.first == FIRST_KNOWN && timeout != '0
+                 && TIME_W'(i_now - st_in.first_time) >= timeout;
+  assign fill_expired = st_in.agr && timeout != '0 && TIME_W'(i_now - i_e_time) >= timeout;
+
+  // ==========================================================================
+  // Moves decided in their first cycle
+  // ==========================================================================
+
+  // A frame past the window whose move crosses no mapped page but its own
+  // is decided in one cycle: the page read for the frame is the only one
+  // the move can release from, and the hold follows on the same page.
+  logic [   SN_W-1:0] move_to;
+  logic [  BLK_W-1:0] from_blk;
+  logic [  BLK_W-1:0] move_span;
+  logic [ MAPI_W-1:0] own_off;
+  logic [  BLK_W-1:0] own_blk;
+  logic               own_step;
+  logic [MAP_ENT-1:0] crossed;
+  logic               move_alone;
+
+  assign move_to   = seq - SN_W'(win) + 1'b1;
+  assign from_blk = blk_of(st_in.start);
+  assign move_span = blk_of(move_to) - from_blk;
+  assign own_off   = pg_idx - idx_of(from_blk);
+  assign own_blk   = from_blk + BLK_W'(own_off);
+  assign own_step  = mapped_now && BLK_W'(own_off) <= move_span;
+
+  always_comb begin
+    logic [MAPI_W-1:0] distance;
+    for (int index = 0; index < MAP_ENT; index++) begin
+      distance       = MAPI_W'(index) - idx_of(from_blk);
+      crossed[index] = BLK_W'(distance) <= move_span;
+    end
+  end
+
+  assign move_alone = move_span < BLK_W'(MAP_ENT)
+                    && (st_in.mapped & crossed & ~(MAP_ENT'(1) << pg_idx)) == '0;
 
   // ==========================================================================
   // Block step
   // ==========================================================================
 
-  logic                at_s_run;
   logic [   BLK_W-1:0] blk_in;
   logic [    SN_W-1:0] target_in;
   logic [    SN_W-1:0] start_in;
@@ -250,19 +266,28 @@ module aud_rx_reo_step
   logic [    SN_W-1:0] blk_start;
   logic [    SN_W-1:0] blk_last_out;
 
-  // A frame at the window start releases the run behind it in the same
-  // cycle when that run starts in its own block.
-  assign at_s_run = !engine;
-
+  // In its first cycle a frame at the window start releases the run behind
+  // it in its own block, a skip releases the run from its frame, and a
+  // frame past the window moves on its own page.
   always_comb begin
-    if (at_s_run) begin
+    if (engine) begin
+      blk_in    = rd_blk_r[1];
+      target_in = (phase_r == PH_RUN) ? st_in.start : target_r;
+      start_in  = st_in.start;
+      last_in   = st_in.last_out;
+    end else if (!is_frame) begin
+      blk_in    = blk_of(seq);
+      target_in = seq;
+      start_in  = st_in.start;
+      last_in   = st_in.last_out;
+    end else if (offset == '0) begin
       blk_in    = blk_of(seq);
       target_in = seq + 1'b1;
       start_in  = seq + 1'b1;
       last_in   = seq + 1'b1;
     end else begin
-      blk_in    = rd_blk_r[1];
-      target_in = (phase_r == PH_RUN) ? st_in.start : target_r;
+      blk_in    = own_blk;
+      target_in = move_to;
       start_in  = st_in.start;
       last_in   = st_in.last_out;
     end
@@ -283,50 +308,104 @@ module aud_rx_reo_step
       .o_last_out    (blk_last_out)
   );
 
-  // First held frame of the block being searched
-  logic [POS_W:0] find_pos;
-  logic           find_hit;
-  logic [BLK_W:0] find_next;
+  logic [MAP_ENT-1:0] mapped_after;
+  logic               run_on;
+  logic [  BLK_W:0]   eng_next;
+  logic               eng_moving;
+  logic               to_target;
+  logic [   SN_W-1:0] move_start;
+  logic               move_cont;
+  logic [PAGE_POS-1:0] move_mask;
+  logic               move_one;
+  logic [   SN_W-1:0] step_start;
 
-  assign find_pos = lowest(
-      mask_now & ((rd_blk_r[1] == blk_of(st_in.start)) ? at_or_above(pos_of(st_in.start)) : '1)
+  assign mapped_after = st_in.mapped & ~((released_any && empty) ? (MAP_ENT'(1) << pg_idx) : '0);
+
+  // The run fills its block and the next block is mapped
+  assign run_on = at_end && st_in.mapped[idx_of(blk_in+1'b1)];
+
+  // An engine move goes on with the next mapped block up to the target
+  assign eng_next = next_mapped(mapped_after, rd_blk_r[1], blk_of(target_r));
+  assign eng_moving = !at_end && phase_r == PH_MOVE && rd_blk_r[1] != blk_of(target_r);
+  assign to_target = eng_moving && !eng_next[BLK_W];
+
+  // A move on its own page ends at the target, or at the end of the run
+  // when the target lies on that page
+  assign move_start = (own_step && own_blk == blk_of(move_to)) ? blk_start : move_to;
+  assign move_cont = own_step && own_blk == blk_of(move_to) && run_on;
+  assign move_mask = own_step ? mask_after : mask_now;
+
+  // A frame whose hold cannot follow at once, or which would leave with a
+  // status behind a release of the same cycle, moves in the engine instead
+  assign move_one = move_alone && !move_cont && move_start != seq
+                  && (op.resv ? (can_hold && !move_mask[pos_of(seq)])
+                              : !(own_step && released_any));
+
+  always_comb begin
+    if (engine) begin
+      step_start = to_target ? target_r : blk_start;
+    end else if (is_frame && offset != '0) begin
+      step_start = move_start;
+    end else begin
+      step_start = blk_start;
+    end
+  end
+
+  // ==========================================================================
+  // First held frame after a release or a find
+  // ==========================================================================
+
+  logic                find_op;
+  first_e              first_kind;
+  logic [    SN_W-1:0] first_sn;
+  logic [   POS_W-1:0] first_pos;
+
+  assign find_op = !eng_ctx && op.kind == OP_FIND;
+
+  aud_rx_reo_first u_first (
+      .i_blk   (blk_in),
+      .i_start (find_op ? st_in.start : step_start),
+      .i_mask  (find_op ? mask_now : mask_after),
+      .i_mapped(find_op ? st_in.mapped : mapped_after),
+      .i_find  (find_op),
+      .o_first (first_kind),
+      .o_sn    (first_sn),
+      .o_pos   (first_pos)
   );
-  assign find_hit = !find_pos[POS_W];
-  assign find_next = next_mapped(st_in.mapped, rd_blk_r[1], blk_of(st_in.start) + BLK_W'(MAP_ENT));
 
   // ==========================================================================
   // Decide
   // ==========================================================================
 
-  logic                 decide;
-  logic                 done;
-  logic                 wait_now;
-  sess_t                st;
-  logic                 find;
-  logic                 read_req;
-  logic   [  BLK_W-1:0] read_blk;
-  phase_e               phase_nxt;
-  logic   [   SN_W-1:0] target_nxt;
-  logic                 dir_done_nxt;
-  hist_t                res;
-  logic                 dir_push;
-  dir_t                 dir;
-  logic                 rel_push;
-  logic                 follow_push;
-  op_t                  follow;
-  logic                 sweep_push;
-  logic                 slot_take;
-  logic                 page_take;
-  logic                 free_page;
-  logic                 dw_en;
-  logic                 cmd_done;
-  logic                 released_step;
-  logic   [    BLK_W:0] move_first;
-  logic                 to_target;
-  logic                 final_nxt;
-  logic   [MAP_ENT-1:0] mapped_after;
-
-  assign mapped_after = st_in.mapped & ~((released_any && empty) ? (MAP_ENT'(1) << pg_idx) : '0);
+  logic                decide;
+  logic                done;
+  logic                wait_now;
+  sess_t               st;
+  logic                find;
+  logic                found;
+  logic [  SLOT_W-1:0] pend_slot;
+  logic                hold;
+  logic                read_req;
+  logic [   BLK_W-1:0] read_blk;
+  phase_e              phase_nxt;
+  logic [    SN_W-1:0] target_nxt;
+  logic                dir_done_nxt;
+  hist_t               res;
+  logic                dir_push;
+  dir_t                dir;
+  logic                rel_push;
+  logic                follow_push;
+  op_t                 follow;
+  logic                sweep_push;
+  logic                slot_take;
+  logic                page_take;
+  logic                free_page;
+  logic                dw_en;
+  logic                cmd_done;
+  logic                released_step;
+  logic [     BLK_W:0] move_first;
+  logic                final_nxt;
+  logic [    SN_W-1:0] hold_gap;
 
   // Start of a move toward target: the start block, the next mapped block,
   // or the target straight away when nothing is held before it
@@ -341,6 +420,9 @@ module aud_rx_reo_step
   always_comb begin
     st            = st_in;
     find          = eng_ctx ? find_r : 1'b0;
+    found         = 1'b0;
+    pend_slot     = pend_slot_r;
+    hold          = 1'b0;
     decide        = 1'b0;
     done          = 1'b0;
     wait_now      = 1'b0;
@@ -362,8 +444,8 @@ module aud_rx_reo_step
     cmd_done      = 1'b0;
     released_step = 1'b0;
     move_first    = '0;
-    to_target     = 1'b0;
     final_nxt     = eng_ctx ? final_r : 1'b0;
+    hold_gap      = '0;
 
     dir.desc      = op.desc;
     dir.sess      = op.sess;
@@ -399,7 +481,7 @@ module aud_rx_reo_step
             phase_nxt    = PH_RUN;
             if (blk_of(seq + 1'b1) == blk_of(seq)) begin
               released_step = 1'b1;
-              if (at_end && st.mapped[idx_of(blk_of(seq)+1'b1)]) begin
+              if (run_on) begin
                 read_req = 1'b1;
                 read_blk = blk_of(seq) + 1'b1;
               end else begin
@@ -424,27 +506,21 @@ module aud_rx_reo_step
               decide   = 1'b0;
               wait_now = 1'b1;
             end else begin
-              slot_take = op.kind == OP_MPDU;
-              page_take = need_page;
-              dw_en     = 1'b1;
-              if (need_page) begin
-                st.mapped[pg_idx] = 1'b1;
-                st.page[pg_idx]   = i_page;
-              end
-              if (st.first == FIRST_NONE
-                  || (st.first != FIRST_SEARCH && offset < st.first_sn - st.start)) begin
-                st.first      = FIRST_KNOWN;
-                st.first_sn   = seq;
-                st.first_time = i_now;
-              end
-              if (!st.sweep) begin
-                st.sweep   = 1'b1;
-                sweep_push = 1'b1;
-              end
+              hold = 1'b1;
               done = 1'b1;
             end
+          end else if (move_one) begin
+            released_step = own_step;
+            st.start      = move_start;
+            if (!op.resv) begin
+              dir_push   = 1'b1;
+              dir.status = ST_NO_SPACE;
+            end else begin
+              hold = 1'b1;
+            end
+            done = 1'b1;
           end else begin
-            target_nxt = seq - SN_W'(win) + 1'b1;
+            target_nxt = move_to;
             phase_nxt  = PH_MOVE;
             move_first = move_block(st.mapped, st.start, target_nxt);
           end
@@ -470,11 +546,30 @@ module aud_rx_reo_step
           end
         end
 
+        // A sweep check that finds its first held frame overdue queues the
+        // skip and hands it the session's place in the sweep (last set).
+        // The skip decides again on the state it reads and releases the run
+        // from that frame on the page read for it.
         OP_CHECK: begin
-          if (expired) begin
-            target_nxt = st.first_sn;
-            phase_nxt  = PH_MOVE;
-            move_first = move_block(st.mapped, st.start, st.first_sn);
+          if (!op.pass) begin
+            if (expired) begin
+              follow_push     = 1'b1;
+              follow.kind     = OP_CHECK;
+              follow.sess     = op.sess;
+              follow.pass     = 1'b1;
+              follow.last     = 1'b1;
+              follow.desc.seq = st.first_sn;
+            end
+            done = 1'b1;
+          end else if (expired && st.first_sn == seq) begin
+            released_step = 1'b1;
+            phase_nxt     = PH_RUN;
+            if (run_on) begin
+              read_req = 1'b1;
+              read_blk = blk_of(seq) + 1'b1;
+            end else begin
+              done = 1'b1;
+            end
           end else begin
             done = 1'b1;
           end
@@ -490,20 +585,34 @@ module aud_rx_reo_step
           done        = 1'b1;
         end
 
+        // A find reads the block that the release left in the state, which
+        // holds the first held frame
         OP_FIND: begin
-          if (st.first == FIRST_SEARCH) begin
-            phase_nxt = PH_FIND;
-            read_req  = 1'b1;
-            read_blk  = blk_of(st.start);
-          end else begin
-            done = 1'b1;
+          if (st.first == FIRST_SEARCH && st.first_sn == seq) begin
+            st.first    = first_kind;
+            st.first_sn = first_sn;
+            find        = 1'b1;
+            found       = 1'b1;
           end
+          done = 1'b1;
         end
 
+        // A time operation makes its frame known. When the frame is overdue
+        // already, the run from it is released at once, or by a skip when
+        // the run goes on in the next block or the queues are full.
         default: begin
           if (st.first == FIRST_PENDING && st.first_sn == seq) begin
             st.first      = FIRST_KNOWN;
             st.first_time = i_e_time;
+            if (fill_expired && queues_room && !run_on) begin
+              released_step = 1'b1;
+            end else if (fill_expired) begin
+              follow_push     = 1'b1;
+              follow.kind     = OP_CHECK;
+              follow.sess     = op.sess;
+              follow.pass     = 1'b1;
+              follow.desc.seq = seq;
+            end
           end
           done = 1'b1;
         end
@@ -535,49 +644,25 @@ module aud_rx_reo_step
       read_req = 1'b1;
       read_blk = rd_blk_r[1];
     end else if (engine) begin
-      decide = 1'b1;
-      if (phase_r == PH_FIND) begin
-        if (find_hit) begin
-          st.first        = FIRST_PENDING;
-          st.first_sn     = {rd_blk_r[1], find_pos[POS_W-1:0]};
-          follow_push     = 1'b1;
-          follow.kind     = OP_TIME;
-          follow.sess     = op.sess;
-          follow.desc.seq = {rd_blk_r[1], find_pos[POS_W-1:0]};
-          follow.slot     = slots_fwd[find_pos[POS_W-1:0]];
-          done            = 1'b1;
-        end else if (find_next[BLK_W]) begin
-          read_req = 1'b1;
-          read_blk = find_next[BLK_W-1:0];
-        end else begin
-          st.first = FIRST_NONE;
-          done     = 1'b1;
-        end
-      end else begin
-        released_step = 1'b1;
-        if (at_end && st_in.mapped[idx_of(rd_blk_r[1]+1'b1)]) begin
-          phase_nxt = PH_RUN;
+      decide        = 1'b1;
+      released_step = 1'b1;
+      if (run_on) begin
+        phase_nxt = PH_RUN;
+        read_req  = 1'b1;
+        read_blk  = rd_blk_r[1] + 1'b1;
+      end else if (eng_moving && eng_next[BLK_W]) begin
+        read_req = 1'b1;
+        read_blk = eng_next[BLK_W-1:0];
+      end
+      if (!read_req) begin
+        // Moves are over: the frame that moved the window is decided again
+        if (is_frame && !dir_done_r) begin
+          final_nxt = 1'b1;
+          phase_nxt = PH_WAIT;
           read_req  = 1'b1;
-          read_blk  = rd_blk_r[1] + 1'b1;
-        end else if (!at_end && phase_r == PH_MOVE && rd_blk_r[1] != blk_of(target_r)) begin
-          move_first = next_mapped(mapped_after, rd_blk_r[1], blk_of(target_r));
-          if (move_first[BLK_W]) begin
-            read_req = 1'b1;
-            read_blk = move_first[BLK_W-1:0];
-          end else begin
-            to_target = 1'b1;
-          end
-        end
-        if (!read_req) begin
-          // Moves are over: the frame that moved the window is decided again
-          if (is_frame && !dir_done_r) begin
-            final_nxt = 1'b1;
-            phase_nxt = PH_WAIT;
-            read_req  = 1'b1;
-            read_blk  = blk_of(seq);
-          end else begin
-            done = 1'b1;
-          end
+          read_blk  = blk_of(seq);
+        end else begin
+          done = 1'b1;
         end
       end
     end
@@ -586,20 +671,50 @@ module aud_rx_reo_step
     // Release of a block step: entry, start, page and first held frame
     // ------------------------------------------------------------------------
     if (released_step) begin
-      st.start = to_target ? target_r : blk_start;
+      st.start = step_start;
       if (released_any) begin
         rel_push    = 1'b1;
         st.last_out = blk_last_out;
         st.mapped   = mapped_after;
-        if (st.mapped == '0) begin
-          st.first = FIRST_NONE;
-        end else if (st.first != FIRST_SEARCH) begin
-          st.first = FIRST_SEARCH;
-          find     = 1'b1;
-        end
+        st.first    = first_kind;
+        st.first_sn = first_sn;
+        find        = 1'b1;
+        found       = 1'b1;
       end
     end
-    free_page = released_step && released_any && empty;
+    if (found) begin
+      pend_slot = slots_fwd[first_pos];
+    end
+
+    // ------------------------------------------------------------------------
+    // Hold, inside the window or after a move on the frame's page
+    // ------------------------------------------------------------------------
+    if (hold) begin
+      slot_take = op.kind == OP_MPDU;
+      page_take = need_page;
+      dw_en     = 1'b1;
+
+      // A move that empties the frame's page keeps it for the hold
+      st.mapped[pg_idx] = 1'b1;
+      if (need_page) begin
+        st.page[pg_idx] = i_page;
+      end
+
+      // Before the first held frame, or before the block that a search
+      // starts from when that block lies ahead of the start
+      hold_gap = st.first_sn - st.start;
+      if (st.first == FIRST_NONE
+          || (!(st.first == FIRST_SEARCH && hold_gap[SN_W-1]) && SN_W'(seq - st.start) < hold_gap)) begin
+        st.first      = FIRST_KNOWN;
+        st.first_sn   = seq;
+        st.first_time = i_now;
+      end
+      if (!st.sweep) begin
+        st.sweep   = 1'b1;
+        sweep_push = 1'b1;
+      end
+    end
+    free_page = released_step && released_any && empty && !dw_en;
 
     // A wait reads the page of the frame again, so that the retry decides
     // on data as fresh as a first cycle's
@@ -612,12 +727,21 @@ module aud_rx_reo_step
     // End of an operation
     // ------------------------------------------------------------------------
     if (done) begin
-      if (find && st.first == FIRST_SEARCH && !follow_push) begin
-        follow_push = 1'b1;
-        follow.kind = OP_FIND;
-        follow.sess = op.sess;
+      if (find && !follow_push && st.first == FIRST_PENDING) begin
+        follow_push     = 1'b1;
+        follow.kind     = OP_TIME;
+        follow.sess     = op.sess;
+        follow.desc.seq = st.first_sn;
+        follow.slot     = pend_slot;
+      end else if (find && !follow_push && st.first == FIRST_SEARCH) begin
+        follow_push     = 1'b1;
+        follow.kind     = OP_FIND;
+        follow.sess     = op.sess;
+        follow.desc.seq = st.first_sn;
       end
-      if (op.kind == OP_CHECK) begin
+      // The check or the skip that holds the session's place in the sweep
+      // pushes it back while it holds frames
+      if (op.kind == OP_CHECK && (!op.pass || op.last) && !(follow_push && follow.last)) begin
         if (st.mapped != '0) begin
           sweep_push = 1'b1;
         end else begin
@@ -637,17 +761,18 @@ module aud_rx_reo_step
   // ==========================================================================
 
   // While the engine works, an operation of another session that ends in
-  // its first cycle is decided at once. Finds, time operations and checks
-  // that cannot go are set aside, because they do not depend on the order
-  // of their session's frames. Adds and deletes never pass the engine, so
-  // that a command ends after the deletes before it.
+  // its first cycle is decided at once. Finds, time operations, checks and
+  // skips that cannot go are put back at the tail of the buffer, because
+  // they do not depend on the order of their session's frames. A check
+  // keeps its session's place in the sweep meanwhile. Adds and deletes
+  // never pass the engine, so that a command ends after the deletes before
+  // it.
   logic locked;
   logic single;
   logic go;
   logic start;
+  logic aside;
   logic requeue;
-  logic park;
-  logic recheck;
   logic queue;
   logic defer;
   logic act;
@@ -660,12 +785,11 @@ module aud_rx_reo_step
   assign single   = done && i_e_op.kind != OP_ADD && i_e_op.kind != OP_DEL;
   assign go       = eng_ctx || (pipe && (!busy_r || (!locked && single)));
   assign start    = pipe && !busy_r && !done;
-  assign park     = pipe && busy_r && !go && i_e_op.kind == OP_FIND && i_park_room;
-  assign requeue  = pipe && busy_r && !go && i_e_op.kind == OP_TIME;
-  assign recheck  = pipe && busy_r && !go && i_e_op.kind == OP_CHECK && locked;
-  assign queue    = pipe && busy_r && !go && !park && !requeue && !recheck && !locked && !next_r
+  assign aside    = i_e_op.kind == OP_TIME || i_e_op.kind == OP_FIND || i_e_op.kind == OP_CHECK;
+  assign queue    = pipe && busy_r && !go && !locked && !next_r && i_e_op.kind != OP_TIME
                   && i_e_op.kind != OP_FIND;
-  assign defer    = pipe && busy_r && !go && !park && !requeue && !recheck && !queue;
+  assign requeue  = pipe && busy_r && !go && !queue && aside;
+  assign defer    = pipe && busy_r && !go && !queue && !requeue;
   assign act      = decide && go;
   assign fin      = done && go;
   assign eng_done = eng_ctx && done;
@@ -694,7 +818,7 @@ module aud_rx_reo_step
 
   // The engine reads ahead along the blocks it will most likely step on: the
   // next mapped block toward the target, then the mapped blocks that a run
-  // would continue into, or the blocks a search covers. A step that finds
+  // would continue into. A step that finds
   // its block already read takes one cycle. When it needs another block,
   // that block is read first and the stream goes on from there. A read
   // waits for a cycle with no operation at C. After ENG_WAIT refused
@@ -723,7 +847,6 @@ module aud_rx_reo_step
         end
       end
       PH_RUN:  predicted = {eng_st_r.mapped[idx_of(last_blk_r+1'b1)], last_blk_r + 1'b1};
-      PH_FIND: predicted = next_mapped(eng_st_r.mapped, last_blk_r, start_blk + BLK_W'(MAP_ENT));
       default: predicted = '0;
     endcase
   end
@@ -794,8 +917,9 @@ module aud_rx_reo_step
     if (eng_done && next_r) begin
       eng_st_r <= next_st_r;
     end else if (eng_upd) begin
-      eng_st_r <= st;
-      target_r <= target_nxt;
+      eng_st_r    <= st;
+      target_r    <= target_nxt;
+      pend_slot_r <= pend_slot;
     end
     if (eng_done && next_r) begin
       need_blk_r <= blk_of(next_op_r.desc.seq);
@@ -822,11 +946,12 @@ module aud_rx_reo_step
     res.valid     = act;
     res.sess      = op.sess;
     res.st        = st;
-    res.mw_en     = (dw_en && op.kind != OP_TIME) || (released_step && released_any);
+    res.mw_en     = dw_en || (released_step && released_any);
     res.mw_idx    = pg_idx;
     res.mw_page   = need_page && dw_en ? i_page : page_now;
-    res.mw_mapped = !(released_step && released_any && empty);
-    res.mw_mask   = dw_en ? (mask_now | (PAGE_POS'(1) << pos_of(seq))) : mask_after;
+    res.mw_mapped = !free_page;
+    res.mw_mask   = dw_en ? ((released_step ? mask_after : mask_now) | (PAGE_POS'(1) << pos_of(seq)))
+                  : mask_after;
     res.pw_en     = dw_en;
     res.pw_idx    = pg_idx;
     res.pw_page   = res.mw_page;
@@ -847,7 +972,6 @@ module aud_rx_reo_step
   logic               f_follow_r;
   op_t                f_follow_data_r;
   logic               f_sweep_r;
-  logic               f_park_r;
   logic               f_cmd_done_r;
   logic               f_slot_rel_r;
   logic               f_page_rel_r;
@@ -862,7 +986,6 @@ module aud_rx_reo_step
       f_dir_r       <= 1'b0;
       f_rel_r       <= 1'b0;
       f_follow_r    <= 1'b0;
-      f_park_r      <= 1'b0;
       f_sweep_r     <= 1'b0;
       f_cmd_done_r  <= 1'b0;
       f_slot_rel_r  <= 1'b0;
@@ -876,8 +999,7 @@ module aud_rx_reo_step
       f_dir_r      <= act && dir_push;
       f_rel_r      <= act && rel_push;
       f_follow_r   <= (act && follow_push) || requeue;
-      f_park_r     <= park;
-      f_sweep_r    <= (act && sweep_push) || recheck;
+      f_sweep_r    <= act && sweep_push;
       f_cmd_done_r <= act && cmd_done;
       f_slot_rel_r <= fin && op.resv && op.kind == OP_MPDU;
       f_page_rel_r <= fin && op.resv && is_frame;
@@ -914,8 +1036,6 @@ module aud_rx_reo_step
   assign o_follow_valid    = f_follow_r;
   assign o_follow          = f_follow_data_r;
   assign o_sweep_push      = f_sweep_r;
-  assign o_park            = f_park_r;
-  assign o_park_sess       = wr_r.sess;
   assign o_sweep_sess      = wr_r.sess;
   assign o_cmd_done        = f_cmd_done_r;
   assign o_slot_resv_rel   = f_slot_rel_r;
@@ -945,8 +1065,32 @@ module aud_rx_reo_step
   else $error("aud_rx_reo_step: page freed with positions held");
 
   a_hold_free_position :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) act && dw_en |-> !held)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      act && dw_en |-> !(released_step ? mask_after[pos_of(seq)] : held))
   else $error("aud_rx_reo_step: hold on a held position");
+
+  a_move_lands :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      act && (first || redo) && is_frame && !plain && !offset[SN_W-1] && offset >= SN_W'(win)
+      && move_one |-> SN_W'(seq - move_start) < SN_W'(win) && move_start != seq)
+  else $error("aud_rx_reo_step: frame moved in one cycle lands outside the window");
+
+  a_skip_releases :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      act && (first || redo) && is_skip && released_step |-> released_any)
+  else $error("aud_rx_reo_step: skip released nothing");
+
+  // A find reads the block that holds the first held frame, and a release
+  // leaves a first held frame exactly when a page stays mapped
+  a_find_found :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      act && op.kind == OP_FIND && found |-> first_kind == FIRST_PENDING)
+  else $error("aud_rx_reo_step: find without a held frame on its block");
+
+  a_first_after_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      act && released_step && released_any |-> (first_kind == FIRST_NONE) == (mapped_after == '0))
+  else $error("aud_rx_reo_step: first held frame after a release does not match the map");
 
   // The start only moves forward by less than half the sequence space
   a_start_forward :
@@ -963,7 +1107,7 @@ module aud_rx_reo_step
   // A page read that missed a change of the map must be covered by forwarding
   a_page_fresh :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (first && go && is_frame && st_in.agr || engine || redo) && mapped_now && !fwd_hit
+      (first && go && st_in.agr && (is_frame || aside) || engine || redo) && mapped_now && !fwd_hit
       |-> pg_rd_mapped && pg_rd_page == page_now)
   else $error("aud_rx_reo_step: page read is stale and nothing forwards it");
 
@@ -1007,7 +1151,7 @@ module aud_rx_reo_step
 
   a_one_outcome :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pipe |-> $onehot({go, park, requeue, recheck, queue, defer}))
+      pipe |-> $onehot({go, requeue, queue, defer}))
   else $error("aud_rx_reo_step: operation at the decide stage with no single outcome");
 
   a_stall_drained :

@@ -10,7 +10,9 @@ from cocotb.triggers import ClockCycles, FallingEdge, Timer
 
 N_SESS = 8
 STA_W = 1
+SESS_W = STA_W + 3
 OP_CHECK, OP_FIND, OP_TIME = 5, 6, 7
+DESC_W = 89
 PHASES = 20
 PHASE_CYCLES = 1000
 
@@ -28,9 +30,10 @@ def record():
     if random.random() < 0.05:
         cmd = pack([(random.randint(1, 3), 2), (0, STA_W), (random.randrange(8), 3), (0, 2),
                     (random.randrange(4096), 12)])
-        return pack([(1, 1), (cmd, 19 + STA_W), (0, 1), (0, 89), (0, 1), (0, 3), (0, 1), (0, 1)])
-    return pack([(0, 1), (0, 19 + STA_W), (random.getrandbits(1), 1), (random.getrandbits(89), 89),
-                 (random.getrandbits(1), 1), (0, 3), (0, 1), (random.getrandbits(1), 1)])
+        return pack([(1, 1), (cmd, 19 + STA_W), (0, 1), (0, DESC_W), (0, 1), (0, 3), (0, 1), (0, 1)])
+    return pack([(0, 1), (0, 19 + STA_W), (random.getrandbits(1), 1),
+                 (random.getrandbits(DESC_W), DESC_W), (random.getrandbits(1), 1), (0, 3), (0, 1),
+                 (random.getrandbits(1), 1)])
 
 
 def bit(signal):
@@ -45,7 +48,7 @@ async def random_sweep(dut):
     timeouts[0], timeouts[1] = 3, 0
     dut.i_timeout.value = pack([(value, 16) for value in reversed(timeouts)])
     for name in ("i_rec_valid", "i_rec", "i_grp_valid", "i_grp", "i_retire", "i_flush", "i_hold",
-                 "i_engine", "i_queued", "i_follow_valid", "i_follow", "i_park", "i_park_sess",
+                 "i_engine", "i_queued", "i_follow_valid", "i_follow",
                  "i_push", "i_push_sess"):
         getattr(dut, name).value = 0
     dut.i_rst_n.value = 0
@@ -55,6 +58,8 @@ async def random_sweep(dut):
 
     follow_w = len(dut.i_follow)
     grp_w = len(dut.i_grp)
+    # pass flag of an operation, above last, flush, win, slot, resv and status
+    pass_bit = 1 + 1 + 2 + (grp_w - DESC_W - 1) + 1 + 3
     rec = None
     rec_ready = 0
     grp = None
@@ -62,7 +67,8 @@ async def random_sweep(dut):
     back = None
     retired = 0
     engine = queued = 0
-    seen = {"checks": 0, "pushes": 0, "stalls": 0, "recirculations": 0, "parked finds": 0}
+    seen = {"checks": 0, "pushes": 0, "stalls": 0, "recirculations": 0, "skips": 0,
+            "handed": 0}
 
     for phase in range(PHASES):
         rec_rate = random.choice((0.0, 0.5, 1.0))
@@ -89,23 +95,43 @@ async def random_sweep(dut):
             dut.i_grp_valid.value = int(grp is not None)
             dut.i_grp.value = grp or 0
 
-            # the write stage of the operation retired last cycle
+            # the write stage of the operation retired last cycle: a check
+            # that held a token pushes its session back or hands the token to
+            # a skip
             tokens = int(dut.token_r.value)
             push = None
-            if back is not None and not tokens >> back & 1 and random.random() < 0.9:
-                push = back
-            elif random.random() < 0.05:
+            handed = None
+            if back is not None and not tokens >> back & 1:
+                choice = random.random()
+                if choice < 0.6:
+                    push = back
+                elif choice < 0.9:
+                    handed = back
+            if push is None and handed is None and random.random() < 0.05:
                 free = [s for s in range(N_SESS) if not tokens >> s & 1]
                 push = random.choice(free) if free else None
             dut.i_push.value = int(push is not None)
             dut.i_push_sess.value = push or 0
             seen["pushes"] += int(push is not None)
-            follow = retired and random.random() < 0.3
+            follow = retired and (handed is not None or random.random() < 0.3)
             dut.i_follow_valid.value = int(follow)
-            kind = random.choice((OP_FIND, OP_TIME))
-            dut.i_follow.value = (kind << (follow_w - 3)) | random.getrandbits(follow_w - 3)
+            kind = OP_CHECK if handed is not None else random.choice((OP_FIND, OP_TIME, OP_CHECK))
+            follow_op = (kind << (follow_w - 3)) | (random.getrandbits(follow_w - 3) & ~1)
+            follow_op &= ~(1 << pass_bit)
+            if handed is not None:
+                # a skip that takes the token, or the check put back
+                sess_shift = follow_w - 3 - SESS_W
+                sess_mask = ((1 << SESS_W) - 1) << sess_shift
+                follow_op = (follow_op & ~sess_mask) | (handed << sess_shift)
+                if random.random() < 0.5:
+                    follow_op |= 1 << pass_bit | 1
+                seen["handed"] += 1
+            elif kind == OP_CHECK:
+                follow_op |= 1 << pass_bit
+                seen["skips"] += int(follow)
+            dut.i_follow.value = follow_op
 
-            # the step engine, an operation queued for it and finds parked
+            # the step engine and an operation queued for it
             if engine:
                 engine = int(random.random() < 0.9)
             else:
@@ -113,10 +139,6 @@ async def random_sweep(dut):
             queued = int(engine and (queued or random.random() < 0.2))
             dut.i_engine.value = engine
             dut.i_queued.value = queued
-            park = engine and random.random() < 0.1 and int(dut.u_issue.park_count_r.value) < 8
-            dut.i_park.value = int(park)
-            dut.i_park_sess.value = random.randrange(N_SESS)
-            seen["parked finds"] += int(park)
 
             # the decide stage: retire, flush or hold the head
             issued = int(dut.u_issue.issued_r.value)
@@ -128,8 +150,9 @@ async def random_sweep(dut):
             back = None
             if retire:
                 head = int(dut.head_op.value)
-                if head >> (follow_w - 3) == OP_CHECK:
-                    back = head >> (follow_w - 3 - 3) & (N_SESS - 1)
+                token = not head >> pass_bit & 1 or head & 1
+                if head >> (follow_w - 3) == OP_CHECK and token:
+                    back = head >> (follow_w - 3 - SESS_W) & ((1 << SESS_W) - 1)
             retired = retire
 
             # the grants depend on every input of this cycle
