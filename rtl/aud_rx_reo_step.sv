@@ -205,10 +205,11 @@ module aud_rx_reo_step
   assign is_skip = op.kind == OP_CHECK && op.pass;
   assign plain = (op.kind == OP_MPDU && op.pass) || !op.desc.qos || !st_in.agr;
   assign held = mask_now[pos_of(seq)];
-  // Only operations that can push a delivery entry wait for room. A time
-  // operation must not wait, because its arrival time is read only once.
+  // Operations that can push a delivery entry, and checks, wait for room. A
+  // time operation must not wait, because its arrival time is read only once.
   assign queues_room = i_dir_room && i_rel_room;
-  assign room = queues_room || !(is_frame || op.kind == OP_BAR || op.kind == OP_DEL || is_skip);
+  assign room = (i_dir_room && i_rel_room)
+              || !(is_frame || op.kind == OP_BAR || op.kind == OP_DEL || op.kind == OP_CHECK);
   assign need_page = !mapped_now;
   assign can_hold = (op.kind == OP_GRP || i_slot_valid) && (!need_page || i_page_valid);
   assign timeout = i_timeout[op.sess[TID_W-1:0]];
@@ -761,18 +762,21 @@ module aud_rx_reo_step
   // ==========================================================================
 
   // While the engine works, an operation of another session that ends in
-  // its first cycle is decided at once. Finds, time operations, checks and
-  // skips that cannot go are put back at the tail of the buffer, because
-  // they do not depend on the order of their session's frames. A check
-  // keeps its session's place in the sweep meanwhile. Adds and deletes
-  // never pass the engine, so that a command ends after the deletes before
-  // it.
+  // its first cycle is decided at once. Finds, time operations and skips
+  // that cannot go are put back at the tail of the buffer, because they do
+  // not depend on the order of their session's frames. A check of a locked
+  // session writes no state: it queues its skip when its frame looks overdue
+  // and otherwise pushes its session back to the sweep. It is not put back
+  // in the buffer, because the sweep would then fill the buffer with checks
+  // of sessions in long moves. Adds and deletes never pass the engine, so
+  // that a command ends after the deletes before it.
   logic locked;
   logic single;
   logic go;
   logic start;
   logic aside;
   logic requeue;
+  logic recheck;
   logic queue;
   logic defer;
   logic act;
@@ -785,11 +789,13 @@ module aud_rx_reo_step
   assign single   = done && i_e_op.kind != OP_ADD && i_e_op.kind != OP_DEL;
   assign go       = eng_ctx || (pipe && (!busy_r || (!locked && single)));
   assign start    = pipe && !busy_r && !done;
-  assign aside    = i_e_op.kind == OP_TIME || i_e_op.kind == OP_FIND || i_e_op.kind == OP_CHECK;
-  assign queue    = pipe && busy_r && !go && !locked && !next_r && i_e_op.kind != OP_TIME
-                  && i_e_op.kind != OP_FIND;
+  assign aside    = i_e_op.kind == OP_TIME || i_e_op.kind == OP_FIND
+                  || (i_e_op.kind == OP_CHECK && i_e_op.pass);
+  assign recheck  = pipe && busy_r && !go && i_e_op.kind == OP_CHECK && !i_e_op.pass;
+  assign queue    = pipe && busy_r && !go && !recheck && !locked && !next_r
+                  && i_e_op.kind != OP_TIME && i_e_op.kind != OP_FIND;
   assign requeue  = pipe && busy_r && !go && !queue && aside;
-  assign defer    = pipe && busy_r && !go && !queue && !requeue;
+  assign defer    = pipe && busy_r && !go && !queue && !requeue && !recheck;
   assign act      = decide && go;
   assign fin      = done && go;
   assign eng_done = eng_ctx && done;
@@ -998,8 +1004,8 @@ module aud_rx_reo_step
       f_free_r     <= act && free_page;
       f_dir_r      <= act && dir_push;
       f_rel_r      <= act && rel_push;
-      f_follow_r   <= (act && follow_push) || requeue;
-      f_sweep_r    <= act && sweep_push;
+      f_follow_r   <= ((act || recheck) && follow_push) || requeue;
+      f_sweep_r    <= (act && sweep_push) || (recheck && !follow_push);
       f_cmd_done_r <= act && cmd_done;
       f_slot_rel_r <= fin && op.resv && op.kind == OP_MPDU;
       f_page_rel_r <= fin && op.resv && is_frame;
@@ -1151,7 +1157,7 @@ module aud_rx_reo_step
 
   a_one_outcome :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pipe |-> $onehot({go, requeue, queue, defer}))
+      pipe |-> $onehot({go, requeue, recheck, queue, defer}))
   else $error("aud_rx_reo_step: operation at the decide stage with no single outcome");
 
   a_stall_drained :
