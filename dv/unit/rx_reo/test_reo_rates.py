@@ -1,0 +1,191 @@
+# ============================================================================
+# test_reo_rates.py  Pipeline slots taken by the sweep, timeouts and moves
+# ============================================================================
+
+import cocotb
+from cocotb.triggers import FallingEdge, ReadOnly
+
+from unit.rx_reo.reo_bench import SLOT_W, start
+
+WATCHDOG_US = 600
+
+WIN_64 = 0
+WIN_1024 = 3
+
+OP_MPDU, OP_GRP, OP_BAR, OP_ADD, OP_DEL, OP_CHECK, OP_FIND, OP_TIME = range(8)
+
+# Bit of the pass flag of an operation, above last, flush, win, slot, resv and status
+PASS_BIT = 1 + 1 + 2 + SLOT_W + 1 + 3
+
+# In-order frames of this session measure the record rate
+STREAM = (15, 7)
+
+
+class SlotCount:
+    """Operations at the decide stage by kind, and the cycles that issue paused."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.kinds = {}
+        self.requeued = 0
+        self.paused = 0
+        self.on = False
+
+    async def run(self):
+        step = self.dut.u_reo.u_step
+        width = len(step.i_e_op)
+        while True:
+            await FallingEdge(self.dut.i_clk)
+            await ReadOnly()
+            if not self.on:
+                continue
+            self.paused += int(step.o_hold.value)
+            if not int(step.i_e_valid.value):
+                continue
+            word = int(step.i_e_op.value)
+            kind = word >> (width - 3)
+            if kind == OP_CHECK and word >> PASS_BIT & 1:
+                kind = "skip"
+            self.kinds[kind] = self.kinds.get(kind, 0) + 1
+            self.requeued += int(step.requeue.value)
+
+    def get(self, kind):
+        return self.kinds.get(kind, 0)
+
+
+async def stream(bench, count, first=0):
+    """In-order frames of the stream session, and the cycles they took to enter."""
+    for seq in range(first, first + count):
+        bench.mpdu(*STREAM, seq)
+    start_cycle = bench.cycle
+    while bench.recs:
+        await bench.cycles(1)
+    return bench.cycle - start_cycle
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_rate_sweep(dut):
+    """Records while 32 sessions hold frames with a timeout that never comes due:
+    the sweep takes at most one pipeline slot in four."""
+    bench = await start(dut, 31)
+    bench.set_timeouts(30000, 1000)
+    count = SlotCount(dut)
+    cocotb.start_soon(count.run())
+    bench.add(*STREAM, 0, WIN_64)
+    for sta in range(1, 5):
+        for tid in range(8):
+            bench.add(sta, tid, 100, WIN_64)
+            bench.mpdu(sta, tid, 102)
+    await bench.settle()
+
+    count.on = True
+    records = 800
+    spent = await stream(bench, records)
+    await bench.settle()
+    count.on = False
+    rate = records / spent
+    dut._log.info("sweep of 32 sessions: %d records in %d cycles (%.2f per cycle), %d checks",
+                  records, spent, rate, count.get(OP_CHECK))
+    assert spent <= records * 4 // 3 + 16, f"{records} records took {spent} cycles"
+    bench.check(drained=False)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_rate_timeouts(dut):
+    """Records while a timeout is applied about every 19 cycles. Each applied
+    timeout takes its skip and the time operation of the next held frame
+    beside the sweep check that found it, and no cycle of the engine."""
+    bench = await start(dut, 32)
+    tick = 4
+    timeout = 12
+    bench.set_timeouts(timeout, tick)
+    count = SlotCount(dut)
+    cocotb.start_soon(count.run())
+    bench.add(*STREAM, 0, WIN_64)
+    await bench.settle()
+
+    # Every 19 cycles one more session holds two frames behind gaps, so its
+    # first gap comes due 19 cycles after the one before and its second gap
+    # right after its first, while in-order frames keep the input busy
+    timed = []
+    for index in range(48):
+        sta, tid = 1 + index // 8, index % 8
+        bench.add(sta, tid, 200, WIN_64)
+        timed.append((sta, tid))
+    await bench.settle()
+    count.on = True
+    records = 0
+    start_cycle = bench.cycle
+    end = 19 * len(timed) + 4 * timeout * tick
+    index = 0
+    while bench.cycle - start_cycle < end:
+        if index < len(timed) and bench.cycle - start_cycle >= 19 * index:
+            bench.mpdu(*timed[index], 202)
+            bench.mpdu(*timed[index], 205)
+            index += 1
+        while len(bench.recs) < 4:
+            bench.mpdu(*STREAM, records)
+            records += 1
+        await bench.cycles(1)
+    while bench.recs:
+        await bench.cycles(1)
+    spent = bench.cycle - start_cycle
+    await bench.settle()
+    count.on = False
+
+    for sta, tid in timed:
+        bench.model.expire(sta * 8 + tid, 65535, timeout)
+    bench.check()
+    applied = 2 * len(timed)
+    slots = count.get("skip") + count.get(OP_TIME) + count.get(OP_FIND) + count.requeued
+    dut._log.info("%d timeouts applied among %d records in %d cycles (%.2f records per cycle):"
+                  " %d checks, %d skips, %d time and %d find operations, %d put back, %d"
+                  " cycles of paused issue, %.2f slots per applied timeout beside the checks",
+                  applied, records, spent, records / spent, count.get(OP_CHECK),
+                  count.get("skip"), count.get(OP_TIME), count.get(OP_FIND), count.requeued,
+                  count.paused, slots / applied)
+    assert count.paused == 0, f"issue paused for {count.paused} cycles"
+    assert slots <= 2 * applied, f"{slots} slots for {applied} applied timeouts"
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_rate_moves(dut):
+    """Frames past the window that move it by one position, held on their own
+    page, are taken one per cycle, and an in-order frame behind four such
+    moves of a window of 1,024 reaches the direct queue in 10 cycles."""
+    bench = await start(dut, 33)
+    count = SlotCount(dut)
+    cocotb.start_soon(count.run())
+    for tid in range(8):
+        bench.add(4, tid, 0 if tid < 4 else 3000, WIN_64 if tid < 4 else WIN_1024)
+    await bench.settle()
+
+    count.on = True
+    records = 0
+    for offset in range(60):
+        for tid in range(8):
+            base = 0 if tid < 4 else 3000
+            win = 64 if tid < 4 else 1024
+            bench.mpdu(4, tid, (base + win + offset) % 4096)
+            records += 1
+    start_cycle = bench.cycle
+    while bench.recs:
+        await bench.cycles(1)
+    spent = bench.cycle - start_cycle
+    await bench.settle()
+    count.on = False
+    dut._log.info("%d frames that move their window by one in %d cycles, %d cycles of paused"
+                  " issue", records, spent, count.paused)
+    assert spent <= records + 16, f"{records} moves took {spent} cycles"
+
+    bench.add(5, 0, 100, WIN_1024)
+    await bench.settle()
+    bench.latency = []
+    for offset in range(4):
+        bench.mpdu(5, 0, 100 + 1024 + offset)
+    last = bench.mpdu(5, 0, 104)
+    await bench.settle()
+    worst = max(bench.latency)
+    dut._log.info("in-order frame behind four moves: %d cycles to the direct queue", worst)
+    assert worst <= 10, f"frame {last} reached the direct queue {worst} cycles after its record"
+    bench.check(drained=False)
