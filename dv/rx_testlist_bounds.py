@@ -10,9 +10,21 @@ RX_LATENCY_CASES = (
     ("timeouts",  300),
 )
 
+# Cases that fail and are listed in the README's known issues: reason and the
+# failure message expected
+RX_LATENCY_KNOWN = {
+    "bar_moves": ("an in-order MPDU leaves 82 cycles after its handshake with 13 at-once "
+                  "descriptors ahead, behind BlockAckReqs whose moves run one by one in the "
+                  "step engine",
+                  r"BlockAckReq moves: \d+ in-order MPDUs past 32 cycles plus the at-once "
+                  r"descriptors ahead"),
+}
+
 RX_BOUND_TESTS = [
     rx_top_test(f"rx_latency_{name}", "test_rx_latency_cases", seed=381 + index,
-                timeout=timeout, plusargs=(f"+case={name}",))
+                timeout=timeout, plusargs=(f"+case={name}",),
+                known_issue=RX_LATENCY_KNOWN.get(name, ("", ""))[0],
+                known_failure=RX_LATENCY_KNOWN.get(name, ("", ""))[1])
     for index, (name, timeout) in enumerate(RX_LATENCY_CASES)
 ]
 

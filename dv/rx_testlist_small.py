@@ -18,18 +18,12 @@ def rx_small_test(name, seed, slots, pages, sb_contexts, defrag_contexts, **opti
 
 
 RX_SMALL_TESTS = [
-    rx_small_test("rx_small_s256_p16", 21, 256, 16, 4, 2,
-                  known_issue="a reorder timeout is seen 111 cycles after its bound, "
-                              "because a session's find is parked while the step engine moves "
-                              "other sessions' windows"),
+    rx_small_test("rx_small_s256_p16", 21, 256, 16, 4, 2),
     rx_small_test("rx_small_s512_p32", 43, 512, 32, 4, 2,
                   known_issue="a completed MSDU (sta 4 tid 1 sn 1079) leaves ahead of an OLD "
                               "record of its session handed over before it (sn 1069), as in "
                               "rx_order_record_before_msdu"),
-    rx_small_test("rx_small_s512_p32_seed41", 41, 512, 32, 4, 2,
-                  known_issue="a reorder timeout is seen 2 cycles after its bound, "
-                              "because a session's find is parked while the step engine moves "
-                              "other sessions' windows"),
+    rx_small_test("rx_small_s512_p32_seed41", 41, 512, 32, 4, 2),
     rx_small_test("rx_small_s256_p64", 54, 256, 64, 4, 2),
     rx_small_test("rx_small_s256_p64_seed3", 3, 256, 64, 4, 2),
 ]

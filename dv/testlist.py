@@ -22,6 +22,7 @@ class Test:
     random_init: bool = False
     timeout: int = 300
     known_issue: str = ""
+    known_failure: str = ""
 
 
 PRIMS = ("rtl/aud_prims.f",)
