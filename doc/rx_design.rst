@@ -458,20 +458,23 @@ operations are listed below.
        agreement ends
    * - Check
      - Timeout sweep
-     - Skip to the first held frame when it has waited the timeout
+     - Queue a skip when the first held frame has waited the timeout
+   * - Skip
+     - Follow-up of a check or a time operation
+     - Release of the run from the first held frame
    * - Find
-     - Follow-up of a release that passed the first held frame
-     - Search for the next held frame
+     - Follow-up of a release that left the next held frame on another page
+     - First held frame of the block named in the state
    * - Time
-     - Follow-up of a find
-     - Arrival time of the frame found, read from the store by slot
+     - Follow-up of a release or a find
+     - Arrival time of the frame found, read from the store by slot, and its
+       skip when it has waited the timeout already
 
 The arbiter grants one source per cycle while the buffer has two free
 entries, so that the follow-up of the operation leaving the decide stage
 always finds room. The operations in the engine and queued for it count as
-entries, because their follow-ups come when they are done. A parked find
-(section 5.6) goes first while the engine is idle, then a due sweep check,
-then records and groups in turn. A station delete stays at the head of
+entries, because their follow-ups come when they are done. A due sweep check
+goes first, then records and groups in turn. A station delete stays at the head of
 ``i_rec`` for eight cycles and puts one delete per TID into the buffer, with
 no group between them.
 
@@ -499,7 +502,8 @@ the input handshake.
    * - C
      - 3
      - State forwarded from the three steps that the read missed, page
-       mask and page slot read of a frame's map entry
+       mask and page slot read of the map entry of the block of the
+       operation's sequence number
    * - D
      - 4
      - State forwarded from the step at the write stage
@@ -597,17 +601,30 @@ which missed the clock in synthesis. The descriptor
 is written with the current ``TIME`` (a group's descriptor is written again
 with it, so its time is that of the hold), the page slot is written and the
 mask bit set. A hold before the first held frame, or the first hold of a
-session, becomes the first held frame. A frame after the window starts a
-move to ``n - W + 1``. Once the move and its run are done the frame is
+session, becomes the first held frame (5.7). A frame after the window starts
+a move to ``n - W + 1``. Once the move and its run are done the frame is
 decided again. It then lands inside the window, or is delivered when the
 run reached it.
+
+A move whose blocks from ``s`` to ``n - W + 1`` span fewer than 16 blocks,
+and whose only mapped entry among them is the frame's own, is decided in the
+frame's first cycle on the page read at C. The step on that page releases
+what the move passes and the run from the new start, and the frame is then
+held on the same page, which stays mapped even when the release empties it.
+A window move by one position therefore takes one pipeline slot like a
+hold. The move goes to the engine instead when the run would go on into the
+next block, when it would reach the frame, when the hold finds no slot or
+page on offer, or when the frame has no reservation and the move releases a
+frame, because its direct entry would then pass the release.
 
 A hold waits when the store has no slot or page on offer, and an operation
 that can push a delivery entry waits while a delivery queue has no room. A
 waiting operation is handed to the engine, which reads the frame's page again
 and retries the decision when it arrives.
-Find, time and add operations never wait for room, because they push no
-delivery entry and a time operation's arrival time is read only once.
+Check, find, time and add operations never wait in the engine, because a
+time operation's arrival time is read only once and the others push no
+delivery entry. A time operation whose skip finds no room leaves the skip
+to a follow-up (5.7).
 
 5.6 Block steps
 ---------------
@@ -636,8 +653,7 @@ the start moves to the target. A move therefore visits at most 17 blocks.
 The engine reads its pages ahead of its steps. Each cycle it reads the block
 that its next step needs, or, when that read is already under way, the block
 after the last one read in the order above (the next mapped block toward the
-target, then the mapped blocks that a run would fill into, or the blocks a
-search covers). A step whose block arrives as predicted takes one cycle. A
+target, then the mapped blocks that a run would fill into). A step whose block arrives as predicted takes one cycle. A
 step that needs another block, such as the moved frame's own block, reads it
 and waits three cycles. A read of a page that a step changed after the read
 was issued is corrected by the forwarding of 5.4.
@@ -662,23 +678,18 @@ engine's or that of the queued operation.
      - Outcome
    * - Another session, decided in one cycle, not an add or delete
      - Decided at once
-   * - Find, while the find FIFO has room
-     - Parked in the 8-entry find FIFO and issued again when the engine is
-       idle
-   * - Time operation of a locked session
-     - Put back at the tail of the buffer
-   * - Check of a locked session
-     - Pushed back to the sweep FIFO
-   * - Another session, no operation queued
+   * - Another session, no operation queued, not a find or time operation
      - Queued with its state, session locked
+   * - Check, skip, find or time operation
+     - Put back at the tail of the buffer
    * - Any other
      - Cancelled with every operation behind it, issue stopped until the
        engine is done
 
-Finds, time operations and checks may change places with the frames of their
-session, because a find searches from the start it reads, a time operation
-is ignored once its frame has changed, and a check only decides on the state
-it reads. Adds and deletes never pass the engine, so that a command ends
+Checks, skips, finds and time operations may change places with the frames
+of their session, because each of them decides only on the state it reads
+and is ignored once the frame or block it names has changed. A check or
+skip put back keeps its session's place in the sweep. Adds and deletes never pass the engine, so that a command ends
 after the deletes before it. When the engine is done, the queued operation
 starts like a wait. Its page is read, and its first decision is taken when
 the page arrives, on the state kept at queuing. No other operation can
@@ -712,13 +723,23 @@ The step figures are listed below.
 --------------------------------
 
 Any release passes the first held frame, because that frame is the lowest
-held. The step that does so sets the state to search and the operation
-queues a find. The find searches from the start, first in the start's block
-at and after the start, then in the next mapped blocks up to 16 blocks on.
-It records the frame it finds as time pending and queues a time operation,
-which reads the frame's arrival time from the store by its slot and makes
-the frame known. A hold during the search leaves it to the find. A time
-operation is ignored when the pending frame has changed in between.
+held, so every step that releases works out the next one from the page it
+has just stepped and the map (``aud_rx_reo_first``). The next held frame is
+the lowest held position from the new start in this order: the stepped
+block from the start on, the other mapped blocks up to 15 blocks on, and the
+positions of the stepped page that belong to the top of a 1,024 window. When
+it lies on the stepped page, the state records it as time pending and the
+operation queues a time operation with its slot. Otherwise the state records
+the search with the first mapped block in that order, which holds the frame,
+and the operation queues a find. The find reads that block's page at C and
+records its lowest held position, from the start on when the start lies in
+the block, as time pending, in one cycle. A hold before the block that a
+search names becomes the first held frame at once, and a hold in or after
+that block is left to the find. A time operation reads the arrival time from
+the store by its slot and makes the frame known. A find or time operation is
+ignored when the state no longer names its block or frame. An operation in
+the engine queues its find or time operation when it ends, on the state it
+leaves.
 
 A session is pushed into the sweep FIFO (``aud_ram_1r1w``, 8,192 entries)
 by its first hold, and the sweep flag keeps it there once. The sweep offers
@@ -726,9 +747,20 @@ one session every 3 cycles. A check for a TID with a timeout is granted at
 least every 4 cycles and ahead of records when due, and a check for a TID
 without one is granted only in a cycle that no record or group wants, and
 otherwise goes back to the tail. A check whose first held frame is known and
-has waited ``REO_TIMEOUT`` moves the start to that frame and releases the
-run. A check pushes its session back while it holds frames and clears the
-flag otherwise.
+has waited ``REO_TIMEOUT`` queues a skip to that frame, and otherwise pushes
+its session back while it holds frames and clears the flag when it holds
+none. The skip takes over the session's place in the sweep (``last`` set)
+and pushes it back or clears the flag when it ends. It reads the page of its
+frame at C and, when the state still names that frame as known and overdue,
+moves the start to it and releases the run in one cycle. Only a run that
+fills its block and goes on into the next mapped block continues in the
+engine.
+
+A time operation whose frame has waited ``REO_TIMEOUT`` already when its
+time arrives releases the run from it in the same cycle, on the page read
+for it, so the gaps of a session that are all overdue are skipped one after
+another without waiting for the sweep. When that run would go on into the
+next block, or a delivery queue has no room, it queues a skip instead.
 
 5.8 Commands
 ------------
@@ -780,9 +812,21 @@ ready in every cycle.
        window of 1,024 across 17 blocks, handshake to ``o_dir_valid``
      - 9 cycles
      - ``rx_reo_window``
-   * - Frame after the window that moves it by one and releases nothing
-     - 9 cycles
-     - ``rx_reo_random``
+   * - Frames after the window that move it by one position, each held on
+       its own page
+     - 480 records in 480 cycles
+     - ``rx_reo_rates``
+   * - Frame at its window start behind four such moves of a window of 1,024,
+       handshake to ``o_dir_valid``
+     - 7 cycles
+     - ``rx_reo_rates``
+   * - Records while 32 sessions hold frames with a timeout set
+     - 0.75 per cycle
+     - ``rx_reo_rates``
+   * - Pipeline slots of an applied timeout beside the check that finds it,
+       with the next held frame on the same page
+     - 1
+     - ``rx_reo_rates``
 
 The unit synthesized alone at full size and the slow corner, at medium
 effort, has 49,633 cells and 9,698 registers and meets the 2,083 ps clock by
@@ -791,11 +835,15 @@ the page read address, through the choice of the next block to read.
 
 A check of a TID with a timeout takes one pipeline slot, so while sessions
 of such TIDs hold frames the sweep takes up to one cycle in four from the
-records. A long move of one session takes at most one issue cycle in 6 from
-the others, so their in-order frames wait about one cycle more for every 6
-cycles spent in the buffer. They wait for the whole move only behind an
-operation that is cancelled, which is an operation of a locked session, a
-command, or a third operation that needs the engine. In the receive
+records. An applied timeout takes one more slot, the skip or the time
+operation that skips a chained gap, and one more for a find when the next
+held frame lies on another page. A move that crosses no mapped page but the
+frame's own takes one slot. A long move of one session takes at most one
+issue cycle in 6 from the others, so their in-order frames wait about one
+cycle more for every 6 cycles spent in the buffer. They wait for the whole
+move only behind an operation that is cancelled, which is an operation of a
+locked session, a command, or a third operation that needs the engine, such
+as a BlockAckReq that moves a window holding frames on other pages. In the receive
 engine's latency target, with host ready and other sessions releasing and
 moving windows of 1,024, in-order MPDUs left at most 22 cycles after their
 input handshake.
@@ -815,9 +863,11 @@ a locked session is decided, that an engine step and an operation never
 meet at the decide stage, that an operation decided beside the engine ends
 in its cycle and is not a command, that each operation at the decide stage
 has exactly one outcome, that nothing reaches the decide stage while issue
-is stopped, that the queued operation belongs to another session, that the
-engine never reads beside an operation at C, and that the find FIFO never
-overflows.
+is stopped, that the queued operation belongs to another session, and that
+the engine never reads beside an operation at C. For the first held frame
+they check that a frame moved in its first cycle lands in the window, that a
+skip releases its frame, that a find finds a held position on its block, and
+that a release leaves a first held frame exactly when a page stays mapped.
 
 6. Delivery
 ===========

@@ -461,9 +461,11 @@ The timeout is applied by a sweep over the sessions that hold frames. A gap
 is skipped no earlier than ``REO_TIMEOUT`` ticks after the handshake of the
 first frame held behind it, and, while the host takes every delivery beat, no
 later than ``REO_TIMEOUT + 1`` ticks plus ``4 x H + 64`` cycles after that
-handshake, where ``H`` is the number of sessions holding frames. After a gap
-is skipped, the next gap's timeout follows the first frame held behind that
-gap, with the time at which that frame was held.
+handshake, where ``H`` is the largest number of sessions holding frames
+between that handshake and the skip. After a gap is skipped, the next gap's
+timeout follows the first frame held behind that gap, with the time at which
+that frame was held, and the same bound applies to it from its own
+handshake.
 
 6.6 Delivery order
 ------------------
