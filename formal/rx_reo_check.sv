@@ -787,9 +787,10 @@ module rx_reo_check
   end
 
   // The session state names that frame and its time once it is known. A
-  // frame still pending has its time operation queued, and a search its
-  // find operation for the block that holds the frame, at the write stage,
-  // in the buffer, or still to come from the engine.
+  // frame still pending has its time operation queued, at the write stage
+  // or in the buffer, and a search its find operation, there or still to
+  // come from the engine. A search that a find left on a block ahead of the
+  // start names the block of the frame.
   logic [N_SESS-1:0] time_queued;
   logic [N_SESS-1:0] find_queued;
   logic [N_SESS-1:0] first_ok;
@@ -797,17 +798,15 @@ module rx_reo_check
   always_comb begin
     op_t entry;
     op_t follow;
-    logic engine_follow;
+    logic [BLK_W-1:0] ahead;
     follow = u_reo.u_step.f_follow_data_r;
     for (int s = 0; s < N_SESS; s++) begin
-      engine_follow  = eng_live && u_reo.u_step.find_r && eng_op.sess == SESS_W'(s);
-      time_queued[s] = (u_reo.u_step.f_follow_r && follow.kind == OP_TIME
+      time_queued[s] = u_reo.u_step.f_follow_r && follow.kind == OP_TIME
           && follow.sess == SESS_W'(s) && follow.desc.seq == sessions[s].first_sn
-          && follow.slot == first_slot[s])
-          || (engine_follow && u_reo.u_step.pend_slot_r == first_slot[s]);
+          && follow.slot == first_slot[s];
       find_queued[s] = (u_reo.u_step.f_follow_r && follow.kind == OP_FIND
           && follow.sess == SESS_W'(s) && follow.desc.seq == sessions[s].first_sn)
-          || engine_follow;
+          || (eng_live && u_reo.u_step.find_r && eng_op.sess == SESS_W'(s));
       for (int i = 0; i < OPBUF_DEPTH; i++) begin
         entry = u_reo.u_issue.entry_r[i];
         if (op_live[i] && entry.sess == SESS_W'(s)) begin
@@ -822,8 +821,10 @@ module rx_reo_check
       case (sessions[s].first)
         FIRST_NONE: first_ok[s] &= !first_found[s];
         FIRST_SEARCH: begin
+          ahead = blk_of(sessions[s].first_sn) - blk_of(sessions[s].start);
           first_ok[s] &= first_found[s] && find_queued[s]
-              && blk_of(first_sn[s]) == blk_of(sessions[s].first_sn);
+              && (pos_of(sessions[s].first_sn) != '0 || ahead == '0 || ahead >= BLK_W'(MAP_ENT)
+              || blk_of(first_sn[s]) == blk_of(sessions[s].first_sn));
         end
         FIRST_PENDING: begin
           first_ok[s] &= first_found[s] && sessions[s].first_sn == first_sn[s] && time_queued[s];

@@ -92,7 +92,6 @@ module aud_rx_reo_step
   logic                              dir_done_r;
   logic                              final_r;
   logic                              find_r;
-  logic   [  SLOT_W-1:0]             pend_slot_r;
   logic                              need_r;
   logic   [   BLK_W-1:0]             need_blk_r;
   logic   [   BLK_W-1:0]             last_blk_r;
@@ -311,64 +310,57 @@ module aud_rx_reo_step
 
   logic [MAP_ENT-1:0] mapped_after;
   logic               run_on;
+  logic               skip_on;
   logic [  BLK_W:0]   eng_next;
   logic               eng_moving;
   logic               to_target;
-  logic [   SN_W-1:0] move_start;
-  logic               move_cont;
-  logic [PAGE_POS-1:0] move_mask;
   logic               move_one;
-  logic [   SN_W-1:0] step_start;
 
   assign mapped_after = st_in.mapped & ~((released_any && empty) ? (MAP_ENT'(1) << pg_idx) : '0);
 
   // The run fills its block and the next block is mapped
   assign run_on = at_end && st_in.mapped[idx_of(blk_in+1'b1)];
 
+  // The same for the run of a skip, from the page as read, so that the
+  // choice between one cycle and the engine does not wait for the step
+  assign skip_on = (mask_now | below(pos_of(seq))) == '1 && st_in.mapped[idx_of(blk_of(seq)+1'b1)];
+
   // An engine move goes on with the next mapped block up to the target
   assign eng_next = next_mapped(mapped_after, rd_blk_r[1], blk_of(target_r));
   assign eng_moving = !at_end && phase_r == PH_MOVE && rd_blk_r[1] != blk_of(target_r);
   assign to_target = eng_moving && !eng_next[BLK_W];
 
-  // A move on its own page ends at the target, or at the end of the run
-  // when the target lies on that page
-  assign move_start = (own_step && own_blk == blk_of(move_to)) ? blk_start : move_to;
-  assign move_cont = own_step && own_blk == blk_of(move_to) && run_on;
-  assign move_mask = own_step ? mask_after : mask_now;
-
-  // A frame whose hold cannot follow at once, or which would leave with a
-  // status behind a release of the same cycle, moves in the engine instead
-  assign move_one = move_alone && !move_cont && move_start != seq
-                  && (op.resv ? (can_hold && !move_mask[pos_of(seq)])
-                              : !(own_step && released_any));
-
-  always_comb begin
-    if (engine) begin
-      step_start = to_target ? target_r : blk_start;
-    end else if (is_frame && offset != '0) begin
-      step_start = move_start;
-    end else begin
-      step_start = blk_start;
-    end
-  end
+  // The move ends at its target when no run starts there, and the hold
+  // needs a free position, a slot and a page. A frame without a
+  // reservation leaves with a status, which must not pass a release of the
+  // same cycle. The conditions come from the page as read, so that the
+  // choice does not wait for the step.
+  assign move_one = move_alone && !mask_now[pos_of(seq)]
+                  && !(own_step && own_blk == blk_of(move_to) && mask_now[pos_of(move_to)])
+                  && (op.resv ? can_hold : !own_step);
 
   // ==========================================================================
-  // First held frame after a release or a find
+  // First held frame found by a find
   // ==========================================================================
 
-  logic                find_op;
+  // A search names a block found by the map ahead of the start, with
+  // position 0, or the block of a release, with position 1
+  logic [   BLK_W-1:0] search_ahead;
+  logic                search_found;
   first_e              first_kind;
   logic [    SN_W-1:0] first_sn;
   logic [   POS_W-1:0] first_pos;
 
-  assign find_op = !eng_ctx && op.kind == OP_FIND;
+  assign search_ahead = blk_of(st_in.first_sn) - blk_of(st_in.start);
+  assign search_found = st_in.first == FIRST_SEARCH && pos_of(st_in.first_sn) == '0
+                      && search_ahead != '0 && search_ahead < BLK_W'(MAP_ENT);
 
   aud_rx_reo_first u_first (
-      .i_blk   (blk_in),
-      .i_start (find_op ? st_in.start : step_start),
-      .i_mask  (find_op ? mask_now : mask_after),
-      .i_mapped(find_op ? st_in.mapped : mapped_after),
-      .i_find  (find_op),
+      .i_idx   (pg_idx),
+      .i_ahead (search_found),
+      .i_start (st_in.start),
+      .i_mask  (mask_now),
+      .i_mapped(st_in.mapped),
       .o_first (first_kind),
       .o_sn    (first_sn),
       .o_pos   (first_pos)
@@ -383,8 +375,7 @@ module aud_rx_reo_step
   logic                wait_now;
   sess_t               st;
   logic                find;
-  logic                found;
-  logic [  SLOT_W-1:0] pend_slot;
+  logic                released_now;
   logic                hold;
   logic                read_req;
   logic [   BLK_W-1:0] read_blk;
@@ -421,8 +412,7 @@ module aud_rx_reo_step
   always_comb begin
     st            = st_in;
     find          = eng_ctx ? find_r : 1'b0;
-    found         = 1'b0;
-    pend_slot     = pend_slot_r;
+    released_now  = 1'b0;
     hold          = 1'b0;
     decide        = 1'b0;
     done          = 1'b0;
@@ -512,7 +502,7 @@ module aud_rx_reo_step
             end
           end else if (move_one) begin
             released_step = own_step;
-            st.start      = move_start;
+            st.start      = move_to;
             if (!op.resv) begin
               dir_push   = 1'b1;
               dir.status = ST_NO_SPACE;
@@ -565,7 +555,7 @@ module aud_rx_reo_step
           end else if (expired && st.first_sn == seq) begin
             released_step = 1'b1;
             phase_nxt     = PH_RUN;
-            if (run_on) begin
+            if (skip_on) begin
               read_req = 1'b1;
               read_blk = blk_of(seq) + 1'b1;
             end else begin
@@ -586,14 +576,24 @@ module aud_rx_reo_step
           done        = 1'b1;
         end
 
-        // A find reads the block that the release left in the state, which
-        // holds the first held frame
+        // A find reads the block that the state names and finds the first
+        // held frame there, or the block that holds it
         OP_FIND: begin
           if (st.first == FIRST_SEARCH && st.first_sn == seq) begin
             st.first    = first_kind;
             st.first_sn = first_sn;
-            find        = 1'b1;
-            found       = 1'b1;
+            if (first_kind == FIRST_PENDING) begin
+              follow_push     = 1'b1;
+              follow.kind     = OP_TIME;
+              follow.sess     = op.sess;
+              follow.desc.seq = first_sn;
+              follow.slot     = slots_fwd[first_pos];
+            end else if (first_kind == FIRST_SEARCH) begin
+              follow_push     = 1'b1;
+              follow.kind     = OP_FIND;
+              follow.sess     = op.sess;
+              follow.desc.seq = first_sn;
+            end
           end
           done = 1'b1;
         end
@@ -605,7 +605,7 @@ module aud_rx_reo_step
           if (st.first == FIRST_PENDING && st.first_sn == seq) begin
             st.first      = FIRST_KNOWN;
             st.first_time = i_e_time;
-            if (fill_expired && queues_room && !run_on) begin
+            if (fill_expired && queues_room && !skip_on) begin
               released_step = 1'b1;
             end else if (fill_expired) begin
               follow_push     = 1'b1;
@@ -671,20 +671,23 @@ module aud_rx_reo_step
     // ------------------------------------------------------------------------
     // Release of a block step: entry, start, page and first held frame
     // ------------------------------------------------------------------------
+    // The find that follows the operation looks for the next first held
+    // frame from the stepped block
     if (released_step) begin
-      st.start = step_start;
-      if (released_any) begin
-        rel_push    = 1'b1;
-        st.last_out = blk_last_out;
-        st.mapped   = mapped_after;
-        st.first    = first_kind;
-        st.first_sn = first_sn;
-        find        = 1'b1;
-        found       = 1'b1;
+      if (engine) begin
+        st.start = to_target ? target_r : blk_start;
+      end else if (!(is_frame && offset != '0)) begin
+        st.start = blk_start;
       end
-    end
-    if (found) begin
-      pend_slot = slots_fwd[first_pos];
+      if (released_any) begin
+        rel_push     = 1'b1;
+        released_now = 1'b1;
+        st.last_out  = blk_last_out;
+        st.mapped    = mapped_after;
+        st.first     = (mapped_after == '0) ? FIRST_NONE : FIRST_SEARCH;
+        st.first_sn  = {blk_in, POS_W'(1)};
+        find         = 1'b1;
+      end
     end
 
     // ------------------------------------------------------------------------
@@ -701,11 +704,14 @@ module aud_rx_reo_step
         st.page[pg_idx] = i_page;
       end
 
-      // Before the first held frame, or before the block that a search
-      // starts from when that block lies ahead of the start
-      hold_gap = st.first_sn - st.start;
+      // Before the first held frame, or before the block that a search found
+      // ahead of the start. Any other search is left to its find, which sees
+      // the hold. The distances are taken from the start as read, which
+      // orders the frames as a start moved in this cycle does.
+      hold_gap = st_in.first_sn - st_in.start;
       if (st.first == FIRST_NONE
-          || (!(st.first == FIRST_SEARCH && hold_gap[SN_W-1]) && SN_W'(seq - st.start) < hold_gap)) begin
+          || (!released_now && (st_in.first != FIRST_SEARCH || search_found)
+              && offset < hold_gap)) begin
         st.first      = FIRST_KNOWN;
         st.first_sn   = seq;
         st.first_time = i_now;
@@ -728,13 +734,7 @@ module aud_rx_reo_step
     // End of an operation
     // ------------------------------------------------------------------------
     if (done) begin
-      if (find && !follow_push && st.first == FIRST_PENDING) begin
-        follow_push     = 1'b1;
-        follow.kind     = OP_TIME;
-        follow.sess     = op.sess;
-        follow.desc.seq = st.first_sn;
-        follow.slot     = pend_slot;
-      end else if (find && !follow_push && st.first == FIRST_SEARCH) begin
+      if (find && !follow_push && st.first == FIRST_SEARCH) begin
         follow_push     = 1'b1;
         follow.kind     = OP_FIND;
         follow.sess     = op.sess;
@@ -923,9 +923,8 @@ module aud_rx_reo_step
     if (eng_done && next_r) begin
       eng_st_r <= next_st_r;
     end else if (eng_upd) begin
-      eng_st_r    <= st;
-      target_r    <= target_nxt;
-      pend_slot_r <= pend_slot;
+      eng_st_r <= st;
+      target_r <= target_nxt;
     end
     if (eng_done && next_r) begin
       need_blk_r <= blk_of(next_op_r.desc.seq);
@@ -1078,7 +1077,7 @@ module aud_rx_reo_step
   a_move_lands :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       act && (first || redo) && is_frame && !plain && !offset[SN_W-1] && offset >= SN_W'(win)
-      && move_one |-> SN_W'(seq - move_start) < SN_W'(win) && move_start != seq)
+      && move_one |-> SN_W'(seq - move_to) < SN_W'(win))
   else $error("aud_rx_reo_step: frame moved in one cycle lands outside the window");
 
   a_skip_releases :
@@ -1086,17 +1085,16 @@ module aud_rx_reo_step
       act && (first || redo) && is_skip && released_step |-> released_any)
   else $error("aud_rx_reo_step: skip released nothing");
 
-  // A find reads the block that holds the first held frame, and a release
-  // leaves a first held frame exactly when a page stays mapped
-  a_find_found :
+  // A find ends the search or names a mapped block ahead of the start, and
+  // leaves none only when nothing is mapped
+  a_find_progress :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      act && op.kind == OP_FIND && found |-> first_kind == FIRST_PENDING)
-  else $error("aud_rx_reo_step: find without a held frame on its block");
-
-  a_first_after_release :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      act && released_step && released_any |-> (first_kind == FIRST_NONE) == (mapped_after == '0))
-  else $error("aud_rx_reo_step: first held frame after a release does not match the map");
+      act && op.kind == OP_FIND && st_in.first == FIRST_SEARCH && st_in.first_sn == seq
+      |-> (first_kind == FIRST_NONE) == (st_in.mapped == '0)
+          && (!search_found || first_kind == FIRST_PENDING)
+          && (first_kind != FIRST_SEARCH
+              || BLK_W'(blk_of(first_sn) - blk_of(st_in.start)) < BLK_W'(MAP_ENT)))
+  else $error("aud_rx_reo_step: find left the first held frame undetermined");
 
   // The start only moves forward by less than half the sequence space
   a_start_forward :
