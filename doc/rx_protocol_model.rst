@@ -256,17 +256,19 @@ hand over one record.
 The model has the pipeline's own structure. Operations wait in a 3-entry
 operation buffer and are issued to stage A, where the state is read. Stage C
 forwards the state from the three steps the read missed and reads the page
-of a frame's map entry, D and E forward from the write stage, and E forwards
-page data from the last three steps by map entry. The decide stage makes the
-window decisions, holds, direct deliveries and the release run of a frame at
-the start. Everything else runs in its step engine, one block per step with
-a page read two cycles ahead: moves, runs into the next block, the moved
-frame's second decision, the search for the next held frame, and waits for
-room. An engine start cancels the stages behind it and sends the buffer's
-issue point back, so those operations are read again. Find and time
-operations are pushed into the buffer as follow-ups. Direct and release
-entries go to queues of one entry each with their order, and the output unit
-takes the older entry unless it stalls.
+of the map entry of the operation's sequence number, D and E forward from
+the write stage, and E forwards page data from the last three steps by map
+entry. The decide stage makes the window decisions, holds, direct
+deliveries, the release run of a frame at the start, moves that cross no
+mapped page but the frame's own with the hold after them, finds, and skips
+whose run stays in its block. Everything else runs in its step engine, one
+block per step with a page read two cycles ahead: moves, runs into the next
+block, the moved frame's second decision, and waits for room. An engine
+start cancels the stages behind it and sends the buffer's issue point back,
+so those operations are read again. Find, time and skip operations are
+pushed into the buffer as follow-ups. Direct and release entries go to
+queues of one entry each with their order, and the output unit takes the
+older entry unless it stalls.
 
 2.1 Size
 --------
@@ -337,8 +339,10 @@ that no queue or buffer overflows.
    * - Window
      - Held frames lie inside the window, and a mapped page holds a frame
    * - First held frame
-     - A known or pending first frame is held and is the lowest held, and
-       nothing is held when none is known
+     - A known or pending first frame is held and is the lowest held,
+       nothing is held when none is known, and a search has a held frame
+       to find, in the block it names when a find left it ahead of the
+       start. A find on such a block finds a frame there
    * - Deadlock
      - Every state but the drained end has a successor other than itself
 
@@ -355,11 +359,11 @@ given below.
    * - Quantity
      - Value
    * - States
-     - 1,524,956
+     - 1,822,423
    * - Rules fired
-     - 3,174,114
+     - 3,709,107
    * - Time with two checker threads
-     - 135 s
+     - 155 s
 
 The runs found the cases below. None is a fault of the pipeline, and each
 is a test of the unit testbench.
@@ -391,7 +395,8 @@ The model also fixed these choices of the design:
 - page data is forwarded by session and map entry, because the page read at
   C is the wrong one when a step just before took or freed the entry's page;
 - any release passes the first held frame, so a release sets the search
-  without comparing sequence numbers;
+  without comparing sequence numbers, and names its own block, which a
+  find reads only when it is the start's block;
 - the moved frame is decided again after the moves, in its own step, so
   that its direct entry follows the release entries of the move;
 - a wait keeps the decide stage and reads the frame's page again, rather
@@ -401,8 +406,9 @@ The model also fixed these choices of the design:
 ----------------------
 
 - Arrival times and the sweep. A timeout expiry is a record of the
-  environment that fires when the first held frame is known, and a time
-  operation only makes a pending frame known.
+  environment that queues a skip when the first held frame is known, and a
+  time operation makes a pending frame known and skips to it when the
+  environment chooses that it is overdue.
 - Groups, pass records, frames outside an agreement and reservations, which
   use no session state or follow the MPDU path.
 - More than one session, station deletes and window sizes below the map's

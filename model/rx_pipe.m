@@ -36,10 +36,10 @@ type
 
   first_e: enum { FIRST_NONE, FIRST_SEARCH, FIRST_PENDING, FIRST_KNOWN };
 
-  op_e: enum { OP_MPDU, OP_BAR, OP_CHECK, OP_ADD, OP_DEL, OP_FIND, OP_TIME };
+  op_e: enum { OP_MPDU, OP_BAR, OP_CHECK, OP_ADD, OP_DEL, OP_FIND, OP_TIME, OP_SKIP };
 
   -- engine phases of a multi-cycle operation at the decide stage
-  phase_e: enum { PH_WAIT, PH_MOVE, PH_RUN, PH_FINAL, PH_FIND };
+  phase_e: enum { PH_WAIT, PH_MOVE, PH_RUN, PH_FINAL };
 
   sess_rec: record
     agr: boolean;
@@ -153,6 +153,7 @@ var
   eng_pd: pdata_rec;
   eng_dir_done: boolean;
   eng_find: boolean;
+  eng_slot: slot_t;
 
   -- write stage and history, youngest first
   fr: result_rec;
@@ -333,6 +334,12 @@ begin
          (st.mapped[idx_of_blk(blk_of(n))] | exists p: page_t do page_free[p] endexists);
 end;
 
+-- operations that read the page of their sequence number's block at C
+function reads_page(k: op_e): boolean;
+begin
+  return k = OP_MPDU | k = OP_FIND | k = OP_TIME | k = OP_SKIP;
+end;
+
 -- room at the write stage for one direct and one release entry
 function room(): boolean;
 begin
@@ -352,23 +359,68 @@ begin
   endif;
 end;
 
--- Any release passes the first held frame, because that frame is the lowest held.
-procedure passed_first(var st: sess_rec; var find: boolean);
+-- The first held frame found by a find on map entry i, from the positions m
+-- of its page and the map. The start's entry holds the start's block from
+-- the start on and the top of the window below it. A block that a search
+-- found ahead of the start holds the first held frame, so its page is taken
+-- whole (ahead). Otherwise the nearest mapped block other than the page read
+-- is searched next. A frame on the page is pending with its slot.
+procedure next_first(var st: sess_rec; i: idx_t; m: array[pos_t] of boolean; sl: array[pos_t] of slot_t; ahead: boolean);
+var
+  b0: blk_t;
+  off: idx_t;
+  same: boolean;
+  found: boolean;
+  c: blk_t;
 begin
-  if !any_mapped(st) then
+  b0 := blk_of(st.start);
+  off := (i + MAP_SIZE - idx_of_blk(b0)) % MAP_SIZE;
+  same := off = 0;
+  found := false;
+  for p: pos_t do
+    if !found & m[p] & ((same & p >= pos_of(st.start)) | (ahead & !same)) then
+      found := true;
+      st.first := FIRST_PENDING;
+      st.first_sn := sn_at((b0 + off) % BLOCKS, p);
+      eng_slot := sl[p];
+    endif;
+  endfor;
+  for j: 0..MAP_SIZE - 1 do
+    c := (b0 + j) % BLOCKS;
+    if !found & st.mapped[idx_of_blk(c)] & !(same & idx_of_blk(c) = i) then
+      found := true;
+      st.first := FIRST_SEARCH;
+      st.first_sn := sn_at(c, 0);
+    endif;
+  endfor;
+  for p: pos_t do
+    if !found & same & m[p] & p < pos_of(st.start) then
+      found := true;
+      st.first := FIRST_PENDING;
+      st.first_sn := sn_at((b0 + MAP_SIZE) % BLOCKS, p);
+      eng_slot := sl[p];
+    endif;
+  endfor;
+  if !found then
+    assert !any_mapped(st) "no first held frame with a page mapped";
     st.first := FIRST_NONE;
     undefine st.first_sn;
-  elsif st.first != FIRST_SEARCH then
-    st.first := FIRST_SEARCH;
-    undefine st.first_sn;
-    find := true;
   endif;
+end;
+
+-- a search found ahead of the start by a find, which names the block of the
+-- first held frame
+function found_ahead(st: sess_rec): boolean;
+begin
+  return st.first = FIRST_SEARCH & pos_of(st.first_sn) = 0
+         & bdist(blk_of(st.start), blk_of(st.first_sn)) != 0
+         & bdist(blk_of(st.start), blk_of(st.first_sn)) < MAP_SIZE;
 end;
 
 -- One step on block b toward target t: the held positions before t, then the
 -- run from t when t lies in this block. at_end tells that the run filled the
 -- block.
-procedure step(var r: result_rec; var st: sess_rec; var find: boolean; var at_end: boolean; b: blk_t; t: sn_t; pd: pdata_rec);
+procedure step(var r: result_rec; var st: sess_rec; var find: boolean; var at_end: boolean; b: blk_t; t: sn_t; pd: pdata_rec; keep: boolean);
 var
   i: idx_t;
   first_pos: posn_t;
@@ -438,15 +490,28 @@ begin
       r.mw_mask[p] := m[p];
     endfor;
     if forall p: pos_t do !m[p] endforall then
-      r.free_valid := true;
-      r.free_page := st.page[i];
-      r.mw_mapped := false;
-      st.mapped[i] := false;
-      undefine st.page[i];
+      if !keep then
+        r.free_valid := true;
+        r.free_page := st.page[i];
+        r.mw_mapped := false;
+        st.mapped[i] := false;
+        undefine st.page[i];
+      else
+        r.mw_mapped := true;
+      endif;
     else
       r.mw_mapped := true;
     endif;
-    passed_first(st, find);
+    -- the find that follows looks for the next first held frame from this
+    -- block; a page emptied and kept for a hold counts as unmapped here
+    find := true;
+    if forall j: idx_t do !st.mapped[j] | (j = i & forall p: pos_t do !m[p] endforall) endforall then
+      st.first := FIRST_NONE;
+      undefine st.first_sn;
+    else
+      st.first := FIRST_SEARCH;
+      st.first_sn := sn_at(b, 1);
+    endif;
   else
     undefine r.rel_blk;
     undefine r.rel_mask;
@@ -469,7 +534,7 @@ begin
 end;
 
 -- hold n on its page: slot, page when unmapped, and the first held frame
-procedure hold(var r: result_rec; var st: sess_rec; n: sn_t; pd: pdata_rec);
+procedure hold(var r: result_rec; var st: sess_rec; n: sn_t; pd: pdata_rec; st0: sess_rec; released: boolean);
 var
   i: idx_t;
   pg: page_t;
@@ -505,11 +570,14 @@ begin
   r.pw_page := pg;
   r.pw_pos := pos_of(n);
   r.pw_slot := s;
+  -- before the first held frame as read (st0), or before the block that a
+  -- search found ahead of the start; any other search is left to its find,
+  -- which sees the hold
   if st.first = FIRST_NONE then
     st.first := FIRST_KNOWN;
     st.first_sn := n;
-  elsif st.first != FIRST_SEARCH then
-    if dist(st.start, n) < dist(st.start, st.first_sn) then
+  elsif !released & (st0.first != FIRST_SEARCH | found_ahead(st0)) then
+    if dist(st0.start, n) < dist(st0.start, st0.first_sn) then
       st.first := FIRST_KNOWN;
       st.first_sn := n;
     endif;
@@ -570,10 +638,15 @@ end;
 -- end of an operation: follow-up search, delete and command done
 procedure finish(var r: result_rec; var st: sess_rec; op: op_rec; find: boolean);
 begin
-  if find & st.first = FIRST_SEARCH then
+  if find & !r.follow_valid & st.first = FIRST_PENDING then
+    r.follow_valid := true;
+    r.follow.kind := OP_TIME;
+    r.follow.sn := st.first_sn;
+    r.follow.slot := eng_slot;
+  elsif find & !r.follow_valid & st.first = FIRST_SEARCH then
     r.follow_valid := true;
     r.follow.kind := OP_FIND;
-    undefine r.follow.sn;
+    r.follow.sn := st.first_sn;
     undefine r.follow.slot;
   endif;
   if op.kind = OP_DEL then
@@ -589,11 +662,23 @@ begin
 end;
 
 -- first cycle of an operation at the decide stage
-procedure decide(var r: result_rec; var st: sess_rec; pd: pdata_rec; op: op_rec; var find: boolean; var done: boolean; var wait: boolean);
+procedure decide(var r: result_rec; var st: sess_rec; pd: pdata_rec; op: op_rec; overdue: boolean; var find: boolean; var done: boolean; var wait: boolean);
 var
   d: sn_t;
   b: blk_t;
   at_end: boolean;
+  mt: sn_t;
+  b0: blk_t;
+  span: blk_t;
+  own_i: idx_t;
+  own: blk_t;
+  own_step: boolean;
+  alone: boolean;
+  st0: sess_rec;
+  pd2: pdata_rec;
+  rel: boolean;
+  run_full: boolean;
+  ahead: boolean;
 begin
   wait := false;
   if !room() then
@@ -613,7 +698,7 @@ begin
       b := blk_of(st.start);
       phase := PH_RUN;
       if b = blk_of(op.sn) then
-        step(r, st, find, at_end, b, st.start, pd);
+        step(r, st, find, at_end, b, st.start, pd, false);
         if at_end & st.mapped[idx_of_blk((b + 1) % BLOCKS)] then
           engine_read(st, (b + 1) % BLOCKS);
         else
@@ -629,13 +714,47 @@ begin
         direct(r, st, op.sn, false);
         done := true;
       elsif can_hold(st, op.sn) then
-        hold(r, st, op.sn, pd);
+        hold(r, st, op.sn, pd, st, false);
         done := true;
       else
         wait := true;
       endif;
     else
-      start_move(r, st, op, (op.sn + SN_SPACE - WINDOW + 1) % SN_SPACE, done);
+      -- A move that crosses no mapped page but the frame's own is decided in
+      -- this cycle, with the hold on that page, which stays mapped
+      mt := (op.sn + SN_SPACE - WINDOW + 1) % SN_SPACE;
+      b0 := blk_of(st.start);
+      span := bdist(b0, blk_of(mt));
+      own_i := idx_of_blk(blk_of(op.sn));
+      own := (b0 + (own_i + MAP_SIZE - idx_of_blk(b0)) % MAP_SIZE) % BLOCKS;
+      own_step := st.mapped[own_i] & bdist(b0, own) <= span;
+      alone := span < MAP_SIZE;
+      for j: 0..MAP_SIZE - 1 do
+        if j <= span & idx_of_blk((b0 + j) % BLOCKS) != own_i
+           & st.mapped[idx_of_blk((b0 + j) % BLOCKS)] then
+          alone := false;
+        endif;
+      endfor;
+      if alone & can_hold(st, op.sn) & !pd.mask[pos_of(op.sn)]
+         & !(own_step & own = blk_of(mt) & pd.mask[pos_of(mt)]) then
+        st0 := st;
+        pd2 := pd;
+        rel := false;
+        if own_step then
+          step(r, st, find, at_end, own, mt, pd, true);
+          rel := r.rel_valid;
+          if rel then
+            for p: pos_t do
+              pd2.mask[p] := pd.mask[p] & !r.rel_mask[p];
+            endfor;
+          endif;
+        endif;
+        st.start := mt;
+        hold(r, st, op.sn, pd2, st0, rel);
+        done := true;
+      else
+        start_move(r, st, op, mt, done);
+      endif;
     endif;
   case OP_BAR:
     d := dist(st.start, op.sn);
@@ -645,8 +764,26 @@ begin
       done := true;
     endif;
   case OP_CHECK:
+    -- an overdue first held frame: the skip decides on the state it reads
     if st.agr & st.first = FIRST_KNOWN then
-      start_move(r, st, op, st.first_sn, done);
+      r.follow_valid := true;
+      r.follow.kind := OP_SKIP;
+      r.follow.sn := st.first_sn;
+      undefine r.follow.slot;
+    endif;
+    done := true;
+  case OP_SKIP:
+    if st.agr & st.first = FIRST_KNOWN & st.first_sn = op.sn then
+      b := blk_of(op.sn);
+      phase := PH_RUN;
+      run_full := forall p: pos_t do p < pos_of(op.sn) | pd.mask[p] endforall
+                  & st.mapped[idx_of_blk((b + 1) % BLOCKS)];
+      step(r, st, find, at_end, b, op.sn, pd, false);
+      if run_full then
+        engine_read(st, (b + 1) % BLOCKS);
+      else
+        done := true;
+      endif;
     else
       done := true;
     endif;
@@ -669,15 +806,32 @@ begin
     expect := op.sn;
     done := true;
   case OP_FIND:
-    if st.first = FIRST_SEARCH then
-      phase := PH_FIND;
-      engine_read(st, blk_of(st.start));
-    else
-      done := true;
+    -- the map entry of the block a search names
+    if st.first = FIRST_SEARCH & st.first_sn = op.sn then
+      find := true;
+      ahead := found_ahead(st);
+      next_first(st, idx_of_blk(blk_of(op.sn)), pd.mask, pd.slot, ahead);
+      assert !ahead | st.first = FIRST_PENDING "find ahead found nothing";
     endif;
+    done := true;
   case OP_TIME:
+    -- a frame overdue already is skipped to at once when its run stays in
+    -- its block, and otherwise by a skip
     if st.first = FIRST_PENDING & st.first_sn = op.sn then
       st.first := FIRST_KNOWN;
+      if st.agr & overdue then
+        b := blk_of(op.sn);
+        run_full := forall p: pos_t do p < pos_of(op.sn) | pd.mask[p] endforall
+                    & st.mapped[idx_of_blk((b + 1) % BLOCKS)];
+        if !run_full then
+          step(r, st, find, at_end, b, op.sn, pd, false);
+        else
+          r.follow_valid := true;
+          r.follow.kind := OP_SKIP;
+          r.follow.sn := op.sn;
+          undefine r.follow.slot;
+        endif;
+      endif;
     endif;
     done := true;
   endswitch;
@@ -695,9 +849,9 @@ begin
   switch phase
   case PH_MOVE, PH_RUN:
     if phase = PH_RUN then
-      step(r, st, find, at_end, k, st.start, pd);
+      step(r, st, find, at_end, k, st.start, pd, false);
     else
-      step(r, st, find, at_end, k, target, pd);
+      step(r, st, find, at_end, k, target, pd, false);
     endif;
     if at_end then
       if st.mapped[idx_of_blk((k + 1) % BLOCKS)] then
@@ -724,36 +878,10 @@ begin
       done := true;
     elsif can_hold(st, op.sn) then
       assert dist(st.start, op.sn) < WINDOW "moved frame outside the window";
-      hold(r, st, op.sn, pd);
+      hold(r, st, op.sn, pd, st, false);
       done := true;
     else
       engine_read(st, blk_of(op.sn));
-    endif;
-  case PH_FIND:
-    found := false;
-    for p: pos_t do
-      if !found & st.mapped[idx_of_blk(k)] & pd.mask[p] & (k != blk_of(st.start) | p >= pos_of(st.start)) then
-        found := true;
-        st.first := FIRST_PENDING;
-        st.first_sn := sn_at(k, p);
-        r.follow_valid := true;
-        r.follow.kind := OP_TIME;
-        r.follow.sn := sn_at(k, p);
-        r.follow.slot := pd.slot[p];
-      endif;
-    endfor;
-    if found then
-      done := true;
-    else
-      next_block(st, k, (blk_of(st.start) + MAP_SIZE) % BLOCKS, found, b);
-      if found then
-        engine_read(st, b);
-      else
-        assert !any_mapped(st) "search found no held frame";
-        st.first := FIRST_NONE;
-        undefine st.first_sn;
-        done := true;
-      endif;
     endif;
   endswitch;
 end;
@@ -783,6 +911,7 @@ begin
   undefine eng_pd;
   undefine eng_dir_done;
   undefine eng_find;
+  undefine eng_slot;
 end;
 
 -- agreements starting unaligned, and aligned one block before the wrap
@@ -842,7 +971,7 @@ end;
 -- The environment picks a record kind (0 none, 1 MPDU, 2 BlockAckReq, 3
 -- timeout expiry, 4 delete, 5 add) and its sequence number as an offset from
 -- the start in the state RAM, and the output unit may stall.
-ruleset kind: 0..5; offset: sn_t; stall: boolean do
+ruleset kind: 0..5; offset: sn_t; stall: boolean; overdue: boolean do
   rule "cycle"
     (kind = 0 | kind = 3 | kind = 4 | kind = 5 -> offset = 0) &
     (kind = 1 -> offset = SN_SPACE - 1 | offset <= WINDOW + 1) &
@@ -854,7 +983,10 @@ ruleset kind: 0..5; offset: sn_t; stall: boolean do
     (kind >= 4 -> !cmd_busy) &
     (kind = 4 -> agr_after) &
     (kind = 5 -> !agr_after) &
-    (stall -> dirq.valid | relq.valid)
+    (stall -> dirq.valid | relq.valid) &
+    -- whether the frame of a time operation at the decide stage has waited
+    -- its timeout already
+    (overdue -> se.valid & !busy & se.op.kind = OP_TIME)
   ==>
   var
     r: result_rec;
@@ -922,7 +1054,7 @@ ruleset kind: 0..5; offset: sn_t; stall: boolean do
       fwd_state(sc.st, h2);
       fwd_state(sc.st, h1);
       fwd_state(sc.st, fr);
-      if sc.op.kind = OP_MPDU then
+      if reads_page(sc.op.kind) then
         sc.rd_idx := idx_of_blk(blk_of(sc.op.sn));
         sc.rd_mapped := sc.st.mapped[sc.rd_idx];
         if sc.rd_mapped then
@@ -959,11 +1091,11 @@ ruleset kind: 0..5; offset: sn_t; stall: boolean do
     if se.valid & !busy then
       st := se.st;
       fwd_state(st, fr);
-      if op.kind = OP_MPDU then
+      if reads_page(op.kind) then
         pd := page_now(st, se.rd_idx, se.rd_page, se.rd_mapped, se.pd);
       endif;
       eng_dir_done := false;
-      decide(r, st, pd, op, find, done, wait);
+      decide(r, st, pd, op, overdue, find, done, wait);
       acted := !wait;
       if !done then
         busy := true;
@@ -974,7 +1106,7 @@ ruleset kind: 0..5; offset: sn_t; stall: boolean do
         endif;
       endif;
     elsif busy & phase = PH_WAIT then
-      decide(r, st, pd, op, find, done, wait);
+      decide(r, st, pd, op, overdue, find, done, wait);
       acted := !wait;
     elsif busy & read_now then
       pd := page_now(st, rd_idx, rd_page, rd_mapped, rd_data);
@@ -1286,6 +1418,33 @@ begin
   return st.first_sn;
 end;
 
+-- a search has a held frame to find, in the block it names when a find left
+-- it ahead of the start
+function search_ok(): boolean;
+var
+  st: sess_rec;
+  best: sn_t;
+  found: boolean;
+begin
+  st := arch();
+  found := false;
+  best := st.start;
+  for i: idx_t do
+    for p: pos_t do
+      if held_at(i, p) then
+        if !found | dist(st.start, held_sn(st, i, p)) < dist(st.start, best) then
+          found := true;
+          best := held_sn(st, i, p);
+        endif;
+      endif;
+    endfor;
+  endfor;
+  if found_ahead(st) then
+    return found & blk_of(best) = blk_of(st.first_sn);
+  endif;
+  return found;
+end;
+
 function arch_any_mapped(): boolean;
 begin
   return exists i: idx_t do arch_mapped(i) endexists;
@@ -1310,3 +1469,6 @@ invariant "first held frame is the lowest held"
 
 invariant "nothing held without a first frame"
   arch_first() = FIRST_NONE -> !arch_any_mapped();
+
+invariant "a search has a held frame to find, in the block it names when ahead"
+  arch_first() = FIRST_SEARCH -> search_ok();
