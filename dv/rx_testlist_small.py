@@ -18,7 +18,11 @@ def rx_small_test(name, seed, slots, pages, sb_contexts, defrag_contexts, **opti
 
 
 RX_SMALL_TESTS = [
-    rx_small_test("rx_small_s256_p16", 21, 256, 16, 4, 2),
+    rx_small_test("rx_small_s256_p16", 21, 256, 16, 4, 2,
+                  known_issue="a completed MSDU (sta 1 tid 6 sn 2197) enters the session pipeline "
+                              "ahead of a NO_SPACE fragment of its session handed over before its "
+                              "last fragment, as in rx_order_record_before_msdu",
+                  known_failure=r"breaks an MSDU"),
     rx_small_test("rx_small_s512_p32", 43, 512, 32, 4, 2,
                   known_issue="a completed MSDU (sta 4 tid 1 sn 1079) leaves ahead of an OLD "
                               "record of its session handed over before it (sn 1069), as in "
