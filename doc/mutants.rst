@@ -165,7 +165,10 @@ take about three minutes on 2 jobs, most of it in ``rx_reo_random`` for row
 Rows 56 and 66 are waived as equivalent (section 7). Row 73 follows its
 line, which moved from 65 to 64 when the free list's cache was rebuilt, and
 rows 46, 48 and 62 follow theirs in ``aud_rx_score_ctx.sv``, each with its
-text unchanged. Row 75 survived its default test ``rx_top_traffic``,
+text unchanged. Rows 49, 53, 55, 68, 70 and 76 follow theirs in
+``aud_rx_reo_step.sv``, with their text unchanged, after the first held
+frame moved to one-cycle finds and one-page moves came to be decided in one
+cycle, and their tests still kill them. Row 75 survived its default test ``rx_top_traffic``,
 which sends no fragment, and ``rx_top_fragments`` kills it. Row 68 survived
 every test once the session pipeline ran multi-block operations in a step
 engine beside the pipeline, because its wrong read-ahead block now costs
