@@ -463,10 +463,11 @@ operations are listed below.
      - Follow-up of a check or a time operation
      - Release of the run from the first held frame
    * - Find
-     - Follow-up of a release that left the next held frame on another page
-     - First held frame of the block named in the state
-   * - Time
      - Follow-up of a release or a find
+     - First held frame on the page of the block named in the state, or the
+       next block to search
+   * - Time
+     - Follow-up of a find
      - Arrival time of the frame found, read from the store by slot, and its
        skip when it has waited the timeout already
 
@@ -609,13 +610,14 @@ run reached it.
 A move whose blocks from ``s`` to ``n - W + 1`` span fewer than 16 blocks,
 and whose only mapped entry among them is the frame's own, is decided in the
 frame's first cycle on the page read at C. The step on that page releases
-what the move passes and the run from the new start, and the frame is then
+what the move passes, the start moves to ``n - W + 1``, and the frame is
 held on the same page, which stays mapped even when the release empties it.
 A window move by one position therefore takes one pipeline slot like a
-hold. The move goes to the engine instead when the run would go on into the
-next block, when it would reach the frame, when the hold finds no slot or
-page on offer, or when the frame has no reservation and the move releases a
-frame, because its direct entry would then pass the release.
+hold. The move goes to the engine instead when a held frame lies at the new
+start or at the frame's own position, when the hold finds no slot or page on
+offer, or when the frame has no reservation and the move crosses its page,
+because its direct entry could then pass a release. These conditions are
+taken from the page as read, so that the choice does not wait for the step.
 
 A hold waits when the store has no slot or page on offer, and an operation
 that can push a delivery entry waits while a delivery queue has no room. A
@@ -680,7 +682,11 @@ engine's or that of the queued operation.
      - Decided at once
    * - Another session, no operation queued, not a find or time operation
      - Queued with its state, session locked
-   * - Check, skip, find or time operation
+   * - Check of a locked session
+     - Its skip queued when its first held frame looks overdue, and
+       otherwise its session pushed back to the sweep FIFO, with no state
+       written
+   * - Skip, find or time operation
      - Put back at the tail of the buffer
    * - Any other
      - Cancelled with every operation behind it, issue stopped until the
@@ -688,8 +694,10 @@ engine's or that of the queued operation.
 
 Checks, skips, finds and time operations may change places with the frames
 of their session, because each of them decides only on the state it reads
-and is ignored once the frame or block it names has changed. A check or
-skip put back keeps its session's place in the sweep. Adds and deletes never pass the engine, so that a command ends
+and is ignored once the frame or block it names has changed. A skip put
+back keeps its session's place in the sweep. A check is not put back,
+because the sweep would then fill the buffer with checks of sessions in
+long moves. Adds and deletes never pass the engine, so that a command ends
 after the deletes before it. When the engine is done, the queued operation
 starts like a wait. Its page is read, and its first decision is taken when
 the page arrives, on the state kept at queuing. No other operation can
@@ -723,23 +731,23 @@ The step figures are listed below.
 --------------------------------
 
 Any release passes the first held frame, because that frame is the lowest
-held, so every step that releases works out the next one from the page it
-has just stepped and the map (``aud_rx_reo_first``). The next held frame is
-the lowest held position from the new start in this order: the stepped
-block from the start on, the other mapped blocks up to 15 blocks on, and the
-positions of the stepped page that belong to the top of a 1,024 window. When
-it lies on the stepped page, the state records it as time pending and the
-operation queues a time operation with its slot. Otherwise the state records
-the search with the first mapped block in that order, which holds the frame,
-and the operation queues a find. The find reads that block's page at C and
-records its lowest held position, from the start on when the start lies in
-the block, as time pending, in one cycle. A hold before the block that a
-search names becomes the first held frame at once, and a hold in or after
-that block is left to the find. A time operation reads the arrival time from
-the store by its slot and makes the frame known. A find or time operation is
-ignored when the state no longer names its block or frame. An operation in
-the engine queues its find or time operation when it ends, on the state it
-leaves.
+held. The step that releases sets the state to search with its own block and
+position 1, or to none when no page stays mapped, and the operation queues a
+find when it ends. A find reads at C the page of the map entry of the block
+that the state names and ends in one cycle (``aud_rx_reo_first``). The
+start's entry holds the start's block from the start on and, in a window of
+1,024, the top of the window below the start. When the find reads that entry,
+its lowest position from the start is the first held frame. Otherwise the
+nearest other mapped block from the start's block on is searched next, named
+with position 0, and after it the top of the window. A block found ahead of
+the start in this way holds the first held frame, so a find on it takes the
+lowest position of its page. A find on any other entry searches the map
+from the start's block again. A frame found is recorded as time pending with
+a time operation queued, which reads its arrival time from the store by its
+slot and makes it known. A hold before a block found ahead of the start
+becomes the first held frame at once, and a hold during any other search is
+left to the find. A find or time operation is ignored when the state no
+longer names its block or frame.
 
 A session is pushed into the sweep FIFO (``aud_ram_1r1w``, 8,192 entries)
 by its first hold, and the sweep flag keeps it there once. The sweep offers
@@ -823,22 +831,21 @@ ready in every cycle.
    * - Records while 32 sessions hold frames with a timeout set
      - 0.75 per cycle
      - ``rx_reo_rates``
-   * - Pipeline slots of an applied timeout beside the check that finds it,
-       with the next held frame on the same page
-     - 1
+   * - Pipeline slots per applied timeout beside the checks, two gaps per
+       session
+     - 1.5
      - ``rx_reo_rates``
 
-The unit synthesized alone at full size and the slow corner, at medium
-effort, has 49,633 cells and 9,698 registers and meets the 2,083 ps clock by
-an estimated 39 ps. Its latest path runs from the engine's last block read to
-the page read address, through the choice of the next block to read.
+In the full-size synthesis of the receive engine at the slow corner, the
+unit's latest path runs from the engine's last block read to the block it
+needs next, and meets the 2,083 ps clock by an estimated 46.6 ps.
 
 A check of a TID with a timeout takes one pipeline slot, so while sessions
 of such TIDs hold frames the sweep takes up to one cycle in four from the
-records. An applied timeout takes one more slot, the skip or the time
-operation that skips a chained gap, and one more for a find when the next
-held frame lies on another page. A move that crosses no mapped page but the
-frame's own takes one slot. A long move of one session takes at most one
+records. An applied timeout takes one more slot, its skip or the time
+operation that skips a chained gap, and a find and a time operation for the
+next held frame when frames remain behind it. A move that crosses no mapped
+page but the frame's own takes one slot. A long move of one session takes at most one
 issue cycle in 6 from the others, so their in-order frames wait about one
 cycle more for every 6 cycles spent in the buffer. They wait for the whole
 move only behind an operation that is cancelled, which is an operation of a
