@@ -454,10 +454,12 @@ simulator only.
 
 The check module of ``rx_reo_sweep`` runs the sweep FIFO and the operation
 buffer with its arbiter. The decide stage and the step engine are replaced
-by free retire, flush, hold, engine, queue, park and follow-up inputs, and
-the write stage by free sweep pushes. A session holds one token from its
-push until its check operation leaves the buffer, which is the rule that the
-sweep flag keeps in the unit.
+by free retire, flush, hold, engine, queue and follow-up inputs, and the
+write stage by free sweep pushes. A session holds one token from its push
+until its check operation leaves the buffer, which is the rule that the
+sweep flag keeps in the unit. A check that leaves can hand its token to the
+follow-up of the next cycle, a skip with ``last`` set or the check itself put
+back at the tail of the buffer, and the token then stays in the buffer.
 
 A stall is a cycle in which the sweep output holds a check of a TID with a
 timeout while the buffer has no room, or a check of a TID without one while
@@ -486,9 +488,12 @@ The inputs of the check module follow the rules below:
   two kinds of check while it waits;
 - a retire or flush comes only for an issued operation, as the decide stage
   works on the buffer head;
-- an operation is queued for the engine only while the engine works, and a
-  find is parked only into room, as the decide stage does;
-- a follow-up is a find or time operation and never overfills the buffer;
+- an operation is queued for the engine only while the engine works, as the
+  decide stage does;
+- a follow-up is a find, a time operation, a skip or a check, and never
+  overfills the buffer. A follow-up that holds a token takes it only from
+  the operation that held it and left in the cycle before, which then
+  pushes no session;
 - a session is pushed only while it holds no token, and only a session of
   the job's one station.
 
@@ -498,11 +503,8 @@ that are not stalls, which is the 4 x H term of the reorder timeout in
 section 6.5 of the interface specification and the check every 4 cycles of
 section 5.7 of the design document.
 
-When the step engine first ran beside the pipeline, the arbiter granted a
-parked find ahead of a due check while the engine was idle, so a timed check
-waited at the output while finds drained, and this job failed both the timed
-grant and the budget. A due check now goes ahead of parked finds, and the
-job proves both properties by k-induction.
+A due check goes ahead of every other source of the arbiter. The job proves
+both properties by k-induction.
 
 6.5 Reorder Timeout
 -------------------
@@ -529,20 +531,21 @@ The parts that the jobs prove are these. ``a_first_held`` of
 which is the lowest held position from the window start. A session without
 an agreement holds nothing. With the first frame known, the state holds its
 sequence number and the arrival time stored with its slot. With it pending,
-a time operation for that frame and slot is queued, and during a search a
-find operation is queued or parked, or the engine runs one or will queue
-one when it is done. ``a_sweep_member`` keeps each holding session in the
+a time operation for that frame and slot is queued, or the engine will
+queue one when it is done. During a search a find operation for the block
+that the state names is queued, or the engine will queue one when it is
+done, and a block that a find left ahead of the start holds the first held
+frame. ``a_sweep_member`` keeps each holding session in the
 sweep, and ``rx_reo_sweep`` bounds the wait for its check. The time that a
-check's move and its release take, which the 64 cycles cover, is not proved.
+check's skip and its release take, which the 64 cycles cover, is not proved.
 
-The bound fails in the simulator in two ways. The unit times a held frame
-from its hold, as the first paragraph of section 6.5 of the interface
-specification states, while the bound counts from the handshake, and the
-hold can come 20 ticks after the handshake when the frame waits in the
-pipeline. After a skip, the next held frame of the session, often already
-overdue, becomes known only when its find and time operations have passed
-the buffer and the engine, and in ``rx_formal_reo`` it left 108 cycles
-after it became the first held frame, against a bound of 72.
+In the simulator ``rx_formal_reo`` and ``rx_formal_reo_seed2`` meet the
+bound. The unit times a held frame from its hold, as the first paragraph of
+section 6.5 of the interface specification states, while the bound counts
+from the handshake, so a frame that waits in the pipeline before its hold
+uses part of the 64 cycles. After a skip, the next held frame of the session
+is found by one to three finds of one cycle each, and a time operation that
+finds it overdue skips its gap at once.
 
 6.6 Simulation Entries
 ----------------------
@@ -563,23 +566,26 @@ rx_formal_reo            rx_reo_check         agreements, holds, moves, BlockAck
 rx_formal_reo_seed2      rx_reo_check         the same with seed 2
 rx_formal_reo_sweep      rx_reo_sweep_check   pushes, grants, retires and push-backs of
                                               timed and untimed sessions beside records,
-                                              the engine and parked finds
+                                              the engine and follow-ups, some holding a
+                                              token
 =======================  ===================  ==========================================
 
 6.7 Results
 -----------
 
-The jobs and entries were run one or two at a time on a shared 8-core
-machine, on the RTL of the session pipeline with a due check ahead of the
-parked finds. The proof jobs gave the results below.
+The jobs and entries were run up to three at a time on a shared 8-core
+machine. The session pipeline jobs ran on the RTL in which finds work out
+the first held frame in one cycle, and ``rx_frag`` on the fragment unit as
+it stands, which that change left as it was. The proof jobs gave the results
+below.
 
 ===============  ==================  ======  =======
 Job              Proof               Result  Time
 ===============  ==================  ======  =======
 rx_frag          bounded, depth 8    pass    72 s
-rx_reo           bounded, depth 17   pass    239 s
-rx_reo_order     bounded, depth 17   pass    172 s
-rx_reo_sweep     k-induction, 8      pass    182 s
+rx_reo           bounded, depth 17   pass    113 s
+rx_reo_order     bounded, depth 17   pass    84 s
+rx_reo_sweep     k-induction, 8      pass    46 s
 ===============  ==================  ======  =======
 
 About 2 minutes of each ``rx_reo`` job go to building the model. A failing
@@ -593,21 +599,18 @@ The simulator entries gave the results below.
 =======================  ======  ======  ==============================================
 Entry                    Result  Time    Failing assertion
 =======================  ======  ======  ==============================================
-rx_formal_frag           pass    6 s
-rx_formal_reo            fail    27 s    ``a_timeout_release``, 108 cycles over a bound
-                                         of 72
-rx_formal_reo_seed2      fail    24 s    ``a_timeout_release``, 89 cycles over a bound
-                                         of 76
-rx_formal_reo_sweep      pass    13 s
+rx_formal_frag           pass    3 s
+rx_formal_reo            pass    10 s
+rx_formal_reo_seed2      pass    10 s
+rx_formal_reo_sweep      pass    4 s
 =======================  ======  ======  ==============================================
-
-Both failing entries are listed with a known issue (section 6.5).
 
 6.8 Planted Faults
 ------------------
 
 Each fault below was placed in a copy of the unit, and the job or entry
-failed as listed.
+failed as listed. The faults were run on the session pipeline before finds
+worked out the first held frame in one cycle, and not again since.
 
 ================  ===========================================================  ======================
 Job or entry      Fault                                                        Failing property
