@@ -353,14 +353,17 @@ test and their reasons are in `doc/rx_testplan.rst`, section 3.
 
 | Quantity | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| MPDUs in and out, 1,024 sessions, 64 receiving on each radio in turn, 10% loss | 120 M/s each, no drop for lack of space | 120.0 M/s in, 120.2 M/s out, no drop, at most 9,374 frames held on 346 pages | `make test` (`rx_target_throughput`) |
+| MPDUs in and out, 1,024 sessions, 64 receiving on each radio in turn, 10% loss | 120 M/s each, no drop for lack of space | 120.0 M/s in, 119.8 M/s out, no drop, at most 9,374 frames held on 346 pages | `make test` (`rx_target_throughput`) |
 | BlockAck answer, three radios at full rate, delivery port stalled for 10,000 cycles | header within 64 cycles, one beat per cycle | header within 32 cycles (29 while stalled), one beat per cycle in every answer | `make test` (`rx_target_answer`) |
 | In-order MPDU while other sessions release and move windows of 1,024 | 32 cycles | at most 22 cycles, 2,568 MPDUs (18 cycles behind two moves in `rx_review_rx03`) | `make test` (`rx_target_latency`) |
-| Gap skipped after its reorder timeout, up to 175 sessions holding frames | within one tick plus one sweep pass | 12 to 674 cycles after the timeout, at most 88% of the bound | `make test` (`rx_target_timeout`) |
-| Protocol models | no error | session model 293,724 states, pipeline model 1,524,956 states, no error | `make model` |
+| In-order MPDU behind four window moves of its own session, and while reorder timeouts of other sessions fire about every 20 cycles | 32 cycles plus the at-once descriptors ahead | 15 cycles with none ahead, and 19 cycles with 2 ahead | `make test` (`rx_latency_own_moves`, `rx_latency_timeouts`) |
+| In-order MPDU behind BlockAckReqs that move 30 windows of 1,024 | 32 cycles plus the at-once descriptors ahead | 82 cycles with 13 ahead (known issue) | `make test` (`rx_latency_bar_moves`) |
+| Gap skipped after its reorder timeout, up to 175 sessions holding frames | within one tick plus one sweep pass | 11 to 675 cycles after the timeout, at most 88% of the bound | `make test` (`rx_target_timeout`) |
+| Chained gaps of 20 sessions, each skipped within `REO_TIMEOUT + 1` ticks plus 4H + 64 cycles of its first frame's handshake | every gap | every gap, at least 40 cycles inside its bound | `make test` (`rx_timeout_chain`, `_seed2`, `_seed3`) |
+| Protocol models | no error | session model 293,724 states, pipeline model 1,822,423 states, no error | `make model` |
 | Line and branch coverage of the receive RTL, its tests on Verilator | 90% each, every cover point hit | 99.7% of lines, 99.6% of branches, all 34 cover points hit | `make coverage` |
-| Clock at the slow corner, full size, synthesis with a layout estimate | 480 MHz | met, +25 ps at 2,083 ps | `make synth` |
-| Cells, registers, area, full size | | 368,229 cells, 84,488 registers, 1,198,803 um^2 | `make synth` |
+| Clock at the slow corner, full size, synthesis with a layout estimate | 480 MHz | met, +46.6 ps at 2,083 ps | `make synth` |
+| Cells, registers, area, full size | | 369,655 cells, 84,567 registers, 1,199,311 um^2 | `make synth` |
 | RAM macros, full size | | 4,136 register files (128 x 64), 2 (64 x 64), 16 SRAM (256 x 32) | `make synth` |
 
 ### Aoudad-RX known issues
@@ -380,24 +383,33 @@ Each line gives the issue and its reason. Tests marked as known issues in
   This was the second attempt at the target, after the release queue was
   deepened to 36 entries and the session pipeline was changed to let other
   sessions pass a multi-block operation.
-- Reorder timeouts can be seen after their bound while the session
-  pipeline's step engine moves other sessions' windows, because the find
-  that makes a session's next held frame known is parked until the engine is
-  idle. `rx_small_s256_p16` sees one 111 cycles late and
-  `rx_small_s512_p32_seed41` one 2 cycles late. Both passed until due
-  timeout checks were given priority over parked finds, which the proof of
-  the timeout sweep's grant bound needed, and the finds then wait longer.
 - A completed MSDU can leave ahead of an older record of its own session
-  (`rx_order_record_before_msdu`), because the session pipeline alternates
+  (`rx_order_record_before_msdu`, and at reduced size `rx_small_s512_p32`
+  and `rx_small_s256_p16`, where the record is an OLD frame or a fragment
+  refused its reservation), because the session pipeline alternates
   its grants between records and completed MSDUs. Granting records first
   fixed the case but starved completed MSDUs in the unit testbench and
   delayed a reorder timeout at reduced size, so it was taken back.
 - While sessions hold frames with a reorder timeout set, the timeout sweep
-  takes one pipeline slot in four, so the record rate is then below one per
-  cycle. A frame past the window that moves it by one position costs about 9
-  cycles of the session pipeline. Fragments mixed with held frames from one
-  radio were seen taken at 112 records in 123 cycles, below the one record
-  per cycle that the specification gives for one radio alone.
+  takes one pipeline slot in four, so the record rate is then 0.75 per cycle
+  (`rx_reo_rates`). Each applied timeout takes one more slot, its skip or
+  the time operation that skips a chained gap, and a find and a time
+  operation for the next held frame when frames remain behind it, 1.5 slots
+  per applied timeout with two gaps per session. With two timeouts applied
+  every 19 cycles the unit took 0.68 records per cycle. Fragments mixed with
+  held frames from one radio were seen taken at 112 records in 123 cycles,
+  below the one record per cycle that the specification gives for one radio
+  alone.
+- An in-order MPDU behind BlockAckReqs that move 30 windows of 1,024 by
+  1,024 to 2,047 leaves up to 82 cycles after its handshake
+  (`rx_latency_bar_moves`, 13 at-once descriptors ahead), and frames of
+  stations without agreements up to 116 cycles. Each such move releases
+  frames on other pages, so it runs in the step engine, which takes one
+  operation and queues one more. A third operation that needs the engine
+  is cancelled with everything behind it until the engine is done, so the
+  MPDU waits for the moves ahead of it one by one. Moves that cross no
+  mapped page but the frame's own, and reorder timeouts whose run stays in
+  its block, do not use the engine.
 - `SKIP` and `CNT_SKIPPED` count modulo 4,096, so skips that add up to 4,096
   or more between two deliveries of a session are undercounted.
 - The banked page slots take 2,048 of the 4,136 register-file macros (64
@@ -411,11 +423,8 @@ Each line gives the issue and its reason. Tests marked as known issues in
   and session order across the session pipeline and the store (depth 17, of
   which the reset sweep takes 9 cycles) are bounded. The held-frame timeout
   bound is proved only in part: the sweep's grant bound by k-induction, the
-  rest in the simulator, where `rx_formal_reo` and `rx_formal_reo_seed2`
-  fail it. A held frame is timed from its hold while the bound counts from
-  the handshake, and after a skip the next held frame becomes known only when
-  its find and time operations have passed the buffer (`doc/formal.rst`,
-  section 6.5).
+  rest in the simulator (`rx_formal_reo`, `rx_formal_reo_seed2`,
+  `doc/formal.rst`, section 6.5).
 - The receive engine's 30 mutants have four waivers where the campaign
   allows two (`doc/mutants.rst`, section 7). All four are equivalent, and
   three of them are proved so by the equivalence checker. Row 56 rests on an
