@@ -623,10 +623,11 @@ A hold waits when the store has no slot or page on offer, and an operation
 that can push a delivery entry waits while a delivery queue has no room. A
 waiting operation is handed to the engine, which reads the frame's page again
 and retries the decision when it arrives.
-Check, find, time and add operations never wait in the engine, because a
-time operation's arrival time is read only once and the others push no
-delivery entry. A time operation whose skip finds no room leaves the skip
-to a follow-up (5.7).
+Find, time and add operations never wait, because a time operation's
+arrival time is read only once and the others push no delivery entry. A
+time operation whose skip finds no room leaves the skip to a follow-up
+(5.7). Checks and skips wait for room like the operations that push
+delivery entries.
 
 5.6 Block steps
 ---------------
