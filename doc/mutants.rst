@@ -169,7 +169,10 @@ text unchanged. Rows 56, 61, 64 and 66 follow theirs in the input and
 counter units, and rows 50, 51, 54, 57 and 65 in ``aud_rx_frag.sv`` and rows
 72 and 75 in ``aud_rx_in_post.sv`` follow theirs, which moved when records and
 completed MSDUs gained their order stamp and the received counter moved to the
-radio front ends, each with its text unchanged. Row 75 survived its default test ``rx_top_traffic``,
+radio front ends, each with its text unchanged. Rows 49, 53, 55, 68, 70 and
+76 follow theirs in ``aud_rx_reo_step.sv``, with their text unchanged, after
+the first held frame moved to one-cycle finds and one-page moves came to be
+decided in one cycle. Row 75 survived its default test ``rx_top_traffic``,
 which sends no fragment, and ``rx_top_fragments`` kills it. Row 68 survived
 every test once the session pipeline ran multi-block operations in a step
 engine beside the pipeline, because its wrong read-ahead block now costs
@@ -462,7 +465,7 @@ design document gives it, and kills it.
      - killed
      -
    * - 49
-     - ``aud_rx_reo_step.sv:210``
+     - ``aud_rx_reo_step.sv:211``
      - ``swap_equality``
      - ``|| !(is_frame || op.kind == OP_BAR || op.kind == OP_DEL || op.kind == OP_CHECK);``
      - ``|| !(is_frame || op.kind != OP_BAR || op.kind == OP_DEL || op.kind == OP_CHECK);``
@@ -494,7 +497,7 @@ design document gives it, and kills it.
      - killed
      -
    * - 53
-     - ``aud_rx_reo_step.sv:209``
+     - ``aud_rx_reo_step.sv:210``
      - ``drop_term``
      - ``assign room = (i_dir_room && i_rel_room)``
      - ``assign room = (i_dir_room)``
@@ -510,7 +513,7 @@ design document gives it, and kills it.
      - killed
      -
    * - 55
-     - ``aud_rx_reo_step.sv:568``
+     - ``aud_rx_reo_step.sv:676``
      - ``invert_condition``
      - ``if (released_step) begin``
      - ``if (!(released_step)) begin``
@@ -550,7 +553,7 @@ design document gives it, and kills it.
      - killed
      -
    * - 60
-     - ``aud_rx_store_free.sv:121``
+     - ``aud_rx_store_free.sv:125``
      - ``swap_equality``
      - ``assign refill   = ram_count_r != '0 && reserved + to_cache < (CACHE_W + 2)'(CACHE_DEPTH);``
      - ``assign refill   = ram_count_r == '0 && reserved + to_cache < (CACHE_W + 2)'(CACHE_DEPTH);``
@@ -598,7 +601,7 @@ design document gives it, and kills it.
      - waived
      - Equivalent, see section 7
    * - 68
-     - ``aud_rx_reo_step.sv:655``
+     - ``aud_rx_reo_step.sv:852``
      - ``swap_add_sub``
      - ``predicted = {eng_st_r.mapped[idx_of(last_blk_r+1'b1)], last_blk_r + 1'b1};``
      - ``predicted = {eng_st_r.mapped[idx_of(last_blk_r+1'b1)], last_blk_r - 1'b1};``
@@ -606,7 +609,7 @@ design document gives it, and kills it.
      - killed
      -
    * - 70
-     - ``aud_rx_reo_step.sv:170``
+     - ``aud_rx_reo_step.sv:166``
      - ``off_by_one``
      - ``entry = (age == 2) ? hist2_r : ((age == 1) ? hist1_r : wr_r);``
      - ``entry = (age == 3) ? hist2_r : ((age == 1) ? hist1_r : wr_r);``
@@ -654,7 +657,7 @@ design document gives it, and kills it.
      - killed
      -
    * - 76
-     - ``aud_rx_reo_step.sv:310``
+     - ``aud_rx_reo_step.sv:319``
      - ``off_by_one``
      - ``assign mapped_after = st_in.mapped & ~((released_any && empty) ? (MAP_ENT'(1) << pg_idx) : '0);``
      - ``assign mapped_after = st_in.mapped & ~((released_any && empty) ? (MAP_ENT'(2) << pg_idx) : '0);``
