@@ -775,7 +775,15 @@ tests that measure them are given in the README.
    * - Quantity
      - Bound
    * - Record rate
-     - One record per cycle in total, one per cycle from one radio alone
+     - One record per cycle in total, one per cycle from one radio alone,
+       less the session pipeline cycles taken as follows. The timeout sweep
+       takes one cycle in four while a session whose TID has a nonzero
+       ``REO_TIMEOUT`` holds frames. Each applied timeout takes one cycle, and
+       two more (a find and a time operation) when frames stay held behind
+       its run. A window move, BlockAckReq or delete that releases frames on
+       pages other than the frame's own runs in the step engine. A further
+       operation that needs the engine while it holds one and has one queued
+       waits, with the records behind it, until the engine is done.
    * - Delivery rate
      - One descriptor per cycle
    * - BlockAck answer
