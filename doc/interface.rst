@@ -146,6 +146,13 @@ The APB4 port consists of ``i_psel``, ``i_penable``, ``i_pwrite``,
 Bit 0 is the least significant bit of the data bus. Reserved fields are written
 as zero by the block and ignored on input.
 
+The layouts below are those of the full-size build (``AUD_N_STA`` = 1,024,
+``AUD_N_BLOCK`` = 16,384). The records are the packed structs of the package,
+so a build with fewer stations narrows every ``sta`` field to
+log2(``AUD_N_STA``) bits and moves every field above it down by the bits
+removed. The bus bits above the record then carry no field. Section 10.2
+lists the registers that change with the sizes.
+
 3.1 Host descriptor
 -------------------
 
@@ -320,16 +327,15 @@ The empty-batch reasons are listed below.
      - Not produced
    * - 4
      - ``WINDOW``
-     - The head frame of the chosen queue lies outside the BlockAck window
+     - Not produced, because the head frame of a queue always lies at its window
+       start (section 6.3)
    * - 5
      - ``DISABLED``
      - ``CTRL.ENABLE`` is clear
 
 An empty batch is the header beat alone, with ``tlast`` set. For
 ``NO_STATION`` and ``DISABLED`` its ``sta``, ``tid`` and ``ssn`` are zero, and for the
-other reasons ``ssn`` is the window start when the queue was opened. ``WINDOW``
-needs a first frame beyond the window start, which happens only after expired
-retries were released by the aging sweep or the window was made smaller.
+other reasons ``ssn`` is the window start when the queue was opened.
 
 3.4 MPDU descriptor
 -------------------
@@ -450,7 +456,8 @@ station-TID (queued, outstanding and retry descriptors not yet returned), and
   ``F > 0``, whatever ``Q`` and ``H``. When ``F`` is 0 the ingress holds
   ``o_ing_tready`` low until a block is free. It is never dropped.
 
-Admission handles one descriptor per cycle. ``F`` is reduced by one for every
+Admission decides one descriptor per cycle, and the ingress takes at most one
+descriptor every two cycles. ``F`` is reduced by one for every
 admitted descriptor that has not yet been written into the buffer, so an
 admitted descriptor always finds a slot. ``F`` can therefore lag the value read
 in ``FREE_BLOCKS`` by up to 12 admitted descriptors, and a testbench that predicts
@@ -501,15 +508,16 @@ that queue as follows.
    ``S_k > B2`` for every later MPDU. It also stops at the last frame of the
    queue and before an expired frame (section 5.3).
 5. If the first frame breaks the byte limit or ``B1``, the batch is empty with
-   reason ``TXOP_SHORT``. If it lies outside the window, the batch is empty with
-   reason ``WINDOW``.
+   reason ``TXOP_SHORT``. The first frame is always inside the window, because it
+   lies at the window start (section 6.3).
 
 Frames enqueued while a batch is being built may or may not join it. A frame
 admitted to an empty queue is visible to the scheduler within 64 cycles of its
 ingress handshake. When a candidate is presented on the ring at the request,
 the first MPDU beat appears within 40 cycles of the request handshake, one
 failed open included, as long as the radio does not backpressure. Later beats
-follow at 0.8 MPDU per cycle or faster. Both are performance targets
+follow at 0.8 MPDU per cycle or faster, counted from the batch's first MPDU beat
+to its last. Both are performance targets
 (section 13).
 
 5.3 Lifetime
@@ -522,7 +530,8 @@ frames never expire. A lane judges expiry with the time unit latched at the
 request handshake. A lane never sends or releases an expired frame. The head
 frame of a presented candidate is not expired, and a batch stops before the
 first expired frame it meets, which can only lie behind a management or EAPOL
-frame or carry the mark of the aging sweep.
+frame or carry the mark of the aging sweep. A frame that the aging sweep has
+marked stays expired when a later commit raises or clears ``LIFETIME``.
 
 Expired frames are returned with status ``EXPIRED`` by a background aging
 sweep, or by a completion as section 6.2 describes. The sweep reads the head time stamps of every station-TID in turn
@@ -598,7 +607,7 @@ is being built for its radio, sets ``PROTO_ERRr`` without waiting.
 -----------------
 
 Each frame of the batch takes one result. With no bitmap beats no frame is
-acknowledged and ``ssn`` is ignored. Otherwise a frame with sequence number
+acknowledged, and ``ssn`` is used only for the check of section 6.1. Otherwise a frame with sequence number
 ``s`` is acknowledged when ``(s - ssn) mod 4096`` is below ``64 x beats`` and its
 bit is set, or when ``(ssn - s) mod 4096`` lies in 1 to 2,047 (before the
 bitmap). Every other frame failed.
@@ -879,8 +888,10 @@ scheduled. It is no longer scheduled for batches whose request handshake comes 1
 or more after the access. A batch in flight completes normally, retry limit and
 BlockAckReq included. Then every descriptor of the
 station still held is returned with status ``FLUSHED``, its queues, windows and
-occupancy are reset, ``DEL_BUSY`` clears and ``IRQ_STATUS.DEL_DONE`` is set. The
-station stays disabled until a commit enables it again, which is refused while
+occupancy are reset, and its deficits and credit rounds are kept.
+``DEL_BUSY`` clears and ``IRQ_STATUS.DEL_DONE`` is set when the last ``FLUSHED``
+record has been queued for the egress port, so under egress backpressure the
+last ``FLUSHED`` records can leave after it. The station stays disabled until a commit enables it again, which is refused while
 the delete runs. A descriptor whose ingress handshake comes 4 cycles or more
 after the delete's APB access is ``INVALID``. One accepted earlier is handled by
 the normal rules and, if admitted, flushed.
@@ -913,7 +924,8 @@ access returns ``o_pslverr`` and has no effect when it addresses no register,
 is not word-aligned, writes a read-only register, writes with ``i_pstrb`` other
 than ``4'b1111``, writes a command that is refused, or reads a counter or TIM
 word or writes a command register before ``STATUS.INIT_DONE`` is set.
-``i_pprot`` is ignored. Command registers read as zero.
+``i_pprot`` is ignored. Command registers read as zero. Bits outside a
+register's fields read as zero and are ignored when written.
 
 10.2 Register map
 -----------------
@@ -954,7 +966,9 @@ The registers are listed below.
      - ``NUM_STA``
      - RW
      - 1024
-     - 10:0 number of enabled stations, 1 to 1,024
+     - 10:0 number of stations, 1 to 1,024. Descriptors of stations at or above
+       it are ``INVALID`` (section 4.1), and lowering it leaves their queued
+       frames scheduled
    * - 0x014
      - ``TICK_DIV``
      - RW
@@ -1114,13 +1128,29 @@ The registers are listed below.
      - TIM bitmaps, 32 words per radio at ``0x400 + 0x80 x r + 4 x w``. Bit ``b``
        of word ``w`` is station ``32w + b``
 
+A write of ``CTRL``, ``HEADROOM`` or ``OVERHEADr`` is used by every request and
+admission whose handshake comes 16 cycles or more after its access.
+
+The map above is that of the full-size build. A build with fewer stations or
+blocks changes these registers:
+
+* ``NUM_STA`` has log2(``AUD_N_STA``) + 1 bits and resets to ``AUD_N_STA``.
+* The station fields of ``STA_CMD`` and ``CNT_CMD`` are the low
+  log2(``AUD_N_STA``) bits of 9:0, and the bits of 9:0 above them are ignored.
+* ``HEADROOM`` has log2(``AUD_N_BLOCK``) bits and resets to 64 modulo
+  ``AUD_N_BLOCK``. ``FREE_BLOCKS`` has one bit more and resets to
+  ``AUD_N_BLOCK``.
+* ``TIM`` holds ceil(``AUD_N_STA`` / 32) words per radio at the same addresses,
+  and reads of the words above them return no defined value.
+
 10.3 AC parameters
 ------------------
 
 The AC parameters are staged in ``AC_TXOP`` to ``AC_ALPHA`` and copied to the AC
 named in ``AC_CMD`` by a write with ``COMMIT`` set. A write with ``LOAD`` set
 copies the AC's values in force into the staging registers. A commit with a
-TXOP limit, quantum or retry limit of zero is refused. After reset every AC has
+TXOP limit, quantum or retry limit of zero is refused, and so is a write with
+both ``COMMIT`` and ``LOAD`` set. After reset every AC has
 a TXOP limit of 64,000 (4 ms), a quantum of 4,000 (250 us), no lifetime, a retry
 limit of 7 and an exponent of 0.
 
@@ -1149,8 +1179,9 @@ are not reset by a delete.
 10.6 TIM
 --------
 
-The TIM bit of station ``s`` for radio ``r`` is set while ``s`` has ``r`` in its
-mask, is asleep and has a backlogged queue. The ring update that evaluates
+The TIM bit of station ``s`` for radio ``r`` is set while ``s`` is enabled, has
+``r`` in its mask, is asleep and has a backlogged queue. A station being
+deleted is disabled. The ring update that evaluates
 the station also sets its TIM bits, so they follow changes within the settle
 bound (section 7.6), and their value is the result of the last change.
 
@@ -1249,7 +1280,8 @@ The block is designed for the targets below at a 480 MHz clock.
      - 120 M/s each (one in four cycles)
    * - First MPDU after the batch request, with a candidate presented
      - 40 cycles or fewer
-   * - MPDU rate within a batch of 1 to 1,024 MPDUs
+   * - MPDU rate within a batch of 1 to 1,024 MPDUs, counted from the batch's
+       first MPDU beat to its last
      - 0.8 per cycle or more
    * - Airtime share, 64 backlogged stations, weights 1 to 4, 4,000 batches
      - Within plus or minus 3% of the weighted share

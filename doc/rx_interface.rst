@@ -455,13 +455,15 @@ session's first held frame is the held frame with the lowest distance from
 ``s``. When ``(TIME - t) mod 65536`` reaches ``REO_TIMEOUT[TID]`` for that
 frame's time ``t``, the window start moves to its sequence number, the missing
 sequence numbers before it are skipped, and the run from it is released. A
-``REO_TIMEOUT`` of 0 turns the timeout off for that TID.
+``REO_TIMEOUT`` of 0 turns the timeout off for that TID. A new ``REO_TIMEOUT``
+applies at once to the frames already held.
 
 The timeout is applied by a sweep over the sessions that hold frames. A gap
 is skipped no earlier than ``REO_TIMEOUT`` ticks after the handshake of the
 first frame held behind it, and, while the host takes every delivery beat, no
 later than ``REO_TIMEOUT + 1`` ticks plus ``4 x H + 64`` cycles after that
-handshake, where ``H`` is the number of sessions holding frames. After a gap
+handshake, where ``H`` is the largest number of sessions holding frames
+between that handshake and the skip. After a gap
 is skipped, the next gap's timeout follows the first frame held behind that
 gap, with the time at which that frame was held.
 
@@ -470,7 +472,10 @@ gap, with the time at which that frame was held.
 
 Descriptors of one session, including those that leave with an error status,
 leave the delivery port in the order in which the session's records were
-processed, and every release comes out in sequence order. The order between
+processed, and every release comes out in sequence order. A record is
+processed when the session pipeline takes it, which a stalled delivery port
+can delay beyond its handshake, so a reorder timeout that fires meanwhile is
+applied ahead of it. The order between
 descriptors of different sessions is free. Invalid records, and fragments
 that leave a defragmentation context on their own or as a discarded context
 (status ``DUPLICATE``, ``DEFRAG_ERROR`` or ``FLUSHED`` in section 7), leave in
@@ -492,8 +497,8 @@ reservation is handled as follows, in this order:
    last ``FN`` leaves with status ``DUPLICATE``, and the context stays open.
    This holds for a repeated fragment 0 as well.
 3. A fragment with ``FN = 0`` discards the key's open context, if any, and
-   opens a new one. When all 64 contexts are in use the fragment is
-   discarded.
+   opens a new one. When all 64 contexts are in use after that discard, the
+   fragment is discarded.
 4. A fragment with ``FN > 0`` and no open context is discarded.
 5. A fragment with the context's ``SN`` and the next ``FN`` is added to the
    context. If ``MORE`` is clear, the MSDU is complete and is handled as one
@@ -505,7 +510,8 @@ A discarded context's fragments leave as one MSDU with status
 (``LAST``). A discarded fragment leaves alone with the same status. Each
 discard sets ``IRQ_STATUS.DEFRAG_ERROR``. A context also expires when no
 fragment arrives: while the host takes every delivery beat, it is discarded
-within 512 cycles after its age reaches ``DEFRAG_TIMEOUT``. A station delete
+within 512 cycles after its age reaches ``DEFRAG_TIMEOUT``. A new
+``DEFRAG_TIMEOUT`` applies at once to the contexts already open. A station delete
 discards the station's contexts with status ``FLUSHED``.
 
 A complete MSDU leaves with the status that section 6 gives its sequence
@@ -532,9 +538,9 @@ reservation. With ``d = (n - ws) mod 4096``:
 - a BlockAckReq with ``d = 0`` or ``d >= 2048`` changes nothing.
 
 A move keeps the bits of sequence numbers that stay in the window and clears
-the others. A session without a context gets one on its first such record,
-replacing the least recently used context of the radio that no query is
-reading. A query reads its context from its handshake until its bitmap has
+the others. A session without a context gets one on its first such record:
+a free context of the radio if there is one, otherwise the least recently used
+context that no query is reading. A query reads its context from its handshake until its bitmap has
 been read, at most ``16 + SIZE / 64`` cycles after the handshake. Every update and every query of a context counts as a use. An
 MPDU starts the new context at ``ws = n - W + 1`` with only its bit set, and
 a BlockAckReq at ``ws = n`` with no bit set. An agreement delete and a
@@ -763,7 +769,8 @@ tests that measure them are given in the README.
    * - Record rate
      - One record per cycle in total, one per cycle from one radio alone
    * - Delivery rate
-     - One descriptor per cycle
+     - One descriptor per cycle, one per three cycles within an MSDU made of
+       fragments
    * - BlockAck answer
      - Header within 64 cycles of the query, then one beat per cycle
    * - In-order latency
@@ -772,7 +779,8 @@ tests that measure them are given in the README.
        no release of its session is queued and the host takes every beat,
        whatever other sessions release. One cycle is added for each
        descriptor that leaves at once, handed over before it, that has not
-       left the delivery port when it is handed over.
+       left the delivery port when it is handed over, and three cycles for
+       each such descriptor that belongs to an MSDU made of fragments.
    * - Reorder timeout
      - Section 6.5
    * - Reset sweep

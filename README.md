@@ -236,7 +236,7 @@ Each line gives the issue and its reason. Tests marked as known issues in
   (`top_completion_rate`). That keeps up with one radio, but three radios
   building one-MPDU batches back to back need about 8 cycles.
 - A station delete holds the completion walks of every radio until its last
-  `FLUSHED` record has left the egress port. Under egress backpressure a
+  `FLUSHED` record has been queued for the egress port. Under egress backpressure a
   delete in soak seed 1 took 111,000 cycles, and completions of radio 1 were
   held up to 67,000 cycles, with their queues not servable meanwhile. No bound
   of the specification applies, and `top_stress_delete_traffic` checks that a
@@ -255,9 +255,6 @@ Each line gives the issue and its reason. Tests marked as known issues in
   tests whose lines, branches and cover points the other tests reach
   (`doc/coverage.rst`), and the proof of the scheduler (`atf`) and the
   longest scheduler tests set the time.
-- The empty-batch reason `WINDOW` cannot occur, because the first frame of a
-  batch is always at the window start. Its cover point is left out
-  (`doc/testplan.rst`).
 - The 1R1W arrays are tiled from 128 x 64 register files (1,044 macros at
   full size). The scheduler's next and previous station RAMs use 10 of 64
   bits, so a two-port SRAM or packed links would cut this area. The forced
@@ -327,7 +324,10 @@ does not yet meet are listed below.
   parameter for reduced builds.
 - 32,768 descriptor slots and 4,096 reorder pages of 64 sequence numbers
   shared by all sessions, with slot and page reservations at the input so
-  that a frame dropped for lack of space is reported missing to its sender.
+  that an MPDU dropped for lack of space is reported missing to its sender.
+  A fragment refused for lack of space has already been acknowledged by the
+  MAC with an Ack frame, so it is lost with its MSDU, and only the host
+  learns of it, by the status `NO_SPACE`.
 - Per-radio scoreboards of 64 contexts with exact least-recently-used
   replacement, updated at the input handshake and answered on their own
   ports, so BlockAck answers never wait for the host.
@@ -397,6 +397,12 @@ Each line gives the issue and its reason. Tests marked as known issues in
   cycles of the session pipeline. Fragments mixed with held frames from one
   radio were seen taken at 112 records in 123 cycles, below the one record
   per cycle that the specification gives for one radio alone.
+- The descriptors of an MSDU made of fragments leave the delivery port at
+  one per three cycles, because the delivery unit follows the next-slot links
+  and each link must return from the store before the next read
+  (`rx_top_random`, `make test`). Section 12 of `doc/rx_interface.rst` gives
+  that rate and counts three cycles of in-order latency for each such
+  descriptor ahead.
 - `SKIP` and `CNT_SKIPPED` count modulo 4,096, so skips that add up to 4,096
   or more between two deliveries of a session are undercounted.
 - The banked page slots take 2,048 of the 4,136 register-file macros (64
