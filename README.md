@@ -242,7 +242,7 @@ pattern.
   (`top_completion_rate`). That keeps up with one radio, but three radios
   building one-MPDU batches back to back need about 8 cycles.
 - A station delete holds the completion walks of every radio until its last
-  `FLUSHED` record has left the egress port. Under egress backpressure a
+  `FLUSHED` record has been queued for the egress port. Under egress backpressure a
   delete in soak seed 1 took 111,000 cycles, and completions of radio 1 were
   held up to 67,000 cycles, with their queues not servable meanwhile. No bound
   of the specification applies, and `top_stress_delete_traffic` checks that a
@@ -261,9 +261,6 @@ pattern.
   tests whose lines, branches and cover points the other tests reach
   (`doc/coverage.rst`), and the proof of the scheduler (`atf`) and the
   longest scheduler tests set the time.
-- The empty-batch reason `WINDOW` cannot occur, because the first frame of a
-  batch is always at the window start. Its cover point is left out
-  (`doc/testplan.rst`).
 - The 1R1W arrays are tiled from 128 x 64 register files (1,044 macros at
   full size). The scheduler's next and previous station RAMs use 10 of 64
   bits, so a two-port SRAM or packed links would cut this area. The forced
@@ -333,7 +330,10 @@ does not yet meet are listed below.
   parameter for reduced builds.
 - 32,768 descriptor slots and 4,096 reorder pages of 64 sequence numbers
   shared by all sessions, with slot and page reservations at the input so
-  that a frame dropped for lack of space is reported missing to its sender.
+  that an MPDU dropped for lack of space is reported missing to its sender.
+  A fragment refused for lack of space has already been acknowledged by the
+  MAC with an Ack frame, so it is lost with its MSDU, and only the host
+  learns of it, by the status `NO_SPACE`.
 - Per-radio scoreboards of 64 contexts with exact least-recently-used
   replacement, updated at the input handshake and answered on their own
   ports, so BlockAck answers never wait for the host.
@@ -417,6 +417,12 @@ matches; any other failure, time-out or simulator error fails `make test`.
   MPDU waits for the moves ahead of it one by one. Moves that cross no
   mapped page but the frame's own, and reorder timeouts whose run stays in
   its block, do not use the engine.
+- The descriptors of an MSDU made of fragments leave the delivery port at
+  one per three cycles, because the delivery unit follows the next-slot links
+  and each link must return from the store before the next read
+  (`rx_top_random`, `make test`). Section 12 of `doc/rx_interface.rst` gives
+  that rate and counts three cycles of in-order latency for each such
+  descriptor ahead.
 - `SKIP` and `CNT_SKIPPED` count modulo 4,096, so skips that add up to 4,096
   or more between two deliveries of a session are undercounted.
 - The banked page slots take 2,048 of the 4,136 register-file macros (64
