@@ -65,6 +65,8 @@ module aud_bat_walk
   localparam int FIFO_DEPTH = 8;
   localparam int FIFO_CW = $clog2(FIFO_DEPTH + 1);
   localparam int OUTN_W = MPDUN_W + 2;
+  localparam int SIDE_DEPTH = 4;  // corrections and airtime counts
+  localparam int SIDE_CW = $clog2(SIDE_DEPTH + 1);
 
   typedef enum logic [1:0] {
     W_IDLE,
@@ -174,9 +176,18 @@ module aud_bat_walk
   // Walk sequence
   // ==========================================================================
 
-  logic side_busy;
-  logic end_needs_corr;
-  logic end_needs_occ;
+  logic                   side_busy;
+  logic                   end_needs_corr;
+  logic                   end_needs_occ;
+  logic                   side_push;
+  def_upd_t               corr_in;
+  cnt_evt_t               cnt_in;
+  logic                   corr_empty;
+  logic                   corr_full;
+  logic     [SIDE_CW-1:0] corr_count_unused;
+  logic                   cnt_empty;
+  logic                   cnt_full;
+  logic     [SIDE_CW-1:0] cnt_count_unused;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -526,7 +537,7 @@ module aud_bat_walk
 
   assign end_needs_corr = (kind_r == JOB_RADIO);
   assign end_needs_occ = (released_r != '0);
-  assign side_busy      = (end_needs_corr && (o_corr_valid || o_cnt_valid))
+  assign side_busy      = (end_needs_corr && (corr_full || cnt_full))
                         || (end_needs_occ && o_occ_valid);
 
   // The end is offered in the cycle of walk done, and the next job starts
@@ -540,45 +551,67 @@ module aud_bat_walk
   assign o_end.ssn = ssn_r;
   assign o_end.pending = pending_r;
 
+  // Corrections and airtime counts queue here, so a walk ends without waiting
+  // for the scheduler to take the correction of the walk before it
+  assign side_push     = end_take && end_needs_corr;
+
+  assign corr_in.radio = radio_r;
+  assign corr_in.ac    = ac_r;
+  assign corr_in.sta   = queue_id.sta;
+  assign corr_in.delta = delta;
+
+  assign cnt_in.kind   = CNT_AIRTIME;
+  assign cnt_in.sta    = queue_id.sta;
+  assign cnt_in.ac     = ac_r;
+  assign cnt_in.amount = airtime_r;
+
+  aud_fifo #(
+      .DEPTH(SIDE_DEPTH),
+      .WIDTH($bits(def_upd_t))
+  ) u_corr_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (side_push),
+      .i_data (corr_in),
+      .o_full (corr_full),
+      .i_pop  (i_corr_ready && !corr_empty),
+      .o_data (o_corr),
+      .o_empty(corr_empty),
+      .o_count(corr_count_unused)
+  );
+
+  aud_fifo #(
+      .DEPTH(SIDE_DEPTH),
+      .WIDTH($bits(cnt_evt_t))
+  ) u_cnt_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (side_push),
+      .i_data (cnt_in),
+      .o_full (cnt_full),
+      .i_pop  (i_cnt_ready && !cnt_empty),
+      .o_data (o_cnt),
+      .o_empty(cnt_empty),
+      .o_count(cnt_count_unused)
+  );
+
+  assign o_corr_valid = !corr_empty;
+  assign o_cnt_valid  = !cnt_empty;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_corr_valid <= 1'b0;
-      o_cnt_valid  <= 1'b0;
-      o_occ_valid  <= 1'b0;
-    end else begin
-      if (o_end_valid && i_end_grant && end_needs_corr) begin
-        o_corr_valid <= 1'b1;
-        o_cnt_valid  <= 1'b1;
-      end else begin
-        if (i_corr_ready) begin
-          o_corr_valid <= 1'b0;
-        end
-        if (i_cnt_ready) begin
-          o_cnt_valid <= 1'b0;
-        end
-      end
-      if (o_end_valid && i_end_grant && end_needs_occ) begin
-        o_occ_valid <= 1'b1;
-      end else if (i_occ_ready) begin
-        o_occ_valid <= 1'b0;
-      end
+      o_occ_valid <= 1'b0;
+    end else if (end_take && end_needs_occ) begin
+      o_occ_valid <= 1'b1;
+    end else if (i_occ_ready) begin
+      o_occ_valid <= 1'b0;
     end
   end
 
-  // Each output is loaded only by a walk that sends it, because a walk that
+  // The decrement is loaded only by a walk that sends it, because a walk that
   // does not wait for it may end while an earlier value is still offered.
   always_ff @(posedge i_clk) begin
-    if (o_end_valid && i_end_grant && end_needs_corr) begin
-      o_corr.radio <= radio_r;
-      o_corr.ac    <= ac_r;
-      o_corr.sta   <= queue_id.sta;
-      o_corr.delta <= delta;
-      o_cnt.kind   <= CNT_AIRTIME;
-      o_cnt.sta    <= queue_id.sta;
-      o_cnt.ac     <= ac_r;
-      o_cnt.amount <= airtime_r;
-    end
-    if (o_end_valid && i_end_grant && end_needs_occ) begin
+    if (end_take && end_needs_occ) begin
       o_occ.queue <= queue_r;
       o_occ.count <= released_r;
     end
@@ -696,6 +729,11 @@ module aud_bat_walk
       o_corr
   ))
   else $error("aud_bat_walk: correction changed before ready");
+
+  a_side_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      side_push |-> !corr_full && !cnt_full)
+  else $error("aud_bat_walk: correction or count queue overflow");
 
   a_occ_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

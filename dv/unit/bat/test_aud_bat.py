@@ -18,6 +18,7 @@ from unit.bat.bat_model import (
 CLOCK_NS = 2
 RETRY_LIMITS = [3, 5, 2, 4]  # per AC: background, best effort, video, voice
 SETTLE_LIMIT = 200000
+CORR_QUEUE = 4  # corrections the walk holds before its end waits
 
 
 def bits_of(value, low, count):
@@ -890,18 +891,19 @@ async def protocol_errors(dut):
     assert finish()
     await bench.wait_clear(queue)
 
-    # A duplicate while the first walk waits to end is drained
+    # A duplicate while a walk waits to end is drained. With corrections held
+    # the walks end until the correction queue is full, and the next one waits.
     bench.ready["corr"] = 0.0
-    first = queue_of(12, 0)
-    second = queue_of(12, 1)
-    for target in (first, second):
+    targets = [queue_of(12, tid) for tid in range(CORR_QUEUE + 1)]
+    for target in targets:
         bench.enqueue(target, 2)
         batch = await bench.batch(2, target, fresh=2)
         bench.complete(2, batch)
-        if target == second:
+        if target == targets[-1]:
             assert not bench.complete(2, batch)
     await ClockCycles(dut.i_clk, 200)
-    assert bench.window(second).busy
+    assert not any(bench.window(target).busy for target in targets[:-1])
+    assert bench.window(targets[-1]).busy
     bench.ready["corr"] = 0.7
     await bench.settle()
     bench.report()
