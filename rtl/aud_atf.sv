@@ -57,6 +57,13 @@ module aud_atf
   localparam int SIDE_W = $clog2(SIDE_DEPTH + 1);
   localparam int REFRESH_W = 7;
 
+  // Issue classes beside the pending scan
+  typedef enum logic [1:0] {
+    CLASS_LOAD,
+    CLASS_CLOSE,
+    CLASS_CORR
+  } job_class_e;
+
   // ==========================================================================
   // Declarations
   // ==========================================================================
@@ -118,6 +125,9 @@ module aud_atf
   logic      [   RING_W-1:0]            load_ptr_r;
   logic      [   RING_W-1:0]            dead_ptr_r;
   logic                                 turn_r;
+  job_class_e                           class_last_r;
+  job_class_e                           class_pick;
+  logic                                 class_ok;
   logic                                 room;
   job_t                                 job0;
 
@@ -462,10 +472,10 @@ module aud_atf
   // Every job leaves at most one record in each side queue
   assign room = 32'(tim_count) + 3 <= SIDE_DEPTH && 32'(post_count) + 3 <= SIDE_DEPTH;
 
-  // Pending stations get at least every second issue slot. Front refills and
-  // closes go first among the others, because a ring presents nothing
-  // without them. Refills go ahead of closes, which can come in bursts, and
-  // a close places its station in its own job.
+  // Pending stations get at least every second issue slot. Front refills,
+  // closes and corrections share the others in turn, and the class served
+  // last goes to the back, because under three busy lanes a fixed order
+  // left corrections waiting long enough to hold the completion walks.
   always_comb begin
     logic                   open;
     logic                   load_ok;
@@ -498,28 +508,48 @@ module aud_atf
     corr_ok = !corr_empty && !(job2_r.valid && job2_r.sta == corr_head.sta);
     scan_ok = scan_valid && !(job2_r.valid && job2_r.sta == scan_sta);
 
+    // Class order, rotated past the class served last
+    class_ok = load_ok || close_ok || corr_ok;
+    case (class_last_r)
+      CLASS_LOAD: begin
+        if (close_ok) class_pick = CLASS_CLOSE;
+        else if (corr_ok) class_pick = CLASS_CORR;
+        else class_pick = CLASS_LOAD;
+      end
+      CLASS_CLOSE: begin
+        if (corr_ok) class_pick = CLASS_CORR;
+        else if (load_ok) class_pick = CLASS_LOAD;
+        else class_pick = CLASS_CLOSE;
+      end
+      default: begin
+        if (load_ok) class_pick = CLASS_LOAD;
+        else if (close_ok) class_pick = CLASS_CLOSE;
+        else class_pick = CLASS_CORR;
+      end
+    endcase
+
     job0 = '0;
     load_issue = '0;
     close_pop = 1'b0;
     corr_pop = 1'b0;
     scan_pop = 1'b0;
     if (open) begin
-      if (scan_ok && (turn_r || !(load_ok || close_ok || corr_ok))) begin
+      if (scan_ok && (turn_r || !class_ok)) begin
         job0.valid = 1'b1;
         job0.sta   = scan_sta;
         scan_pop   = 1'b1;
-      end else if (load_ok) begin
+      end else if (class_ok && class_pick == CLASS_LOAD) begin
         job0.valid            = 1'b1;
         job0.sta              = load_pick;
         load_issue[load_ring] = 1'b1;
-      end else if (close_ok) begin
+      end else if (class_ok && class_pick == CLASS_CLOSE) begin
         job0.valid = 1'b1;
         job0.sta   = close_head.sta;
         job0.kind  = JOB_CLOSE;
         job0.ring  = close_ring;
         job0.delta = close_head.delta;
         close_pop  = 1'b1;
-      end else if (corr_ok) begin
+      end else if (class_ok) begin
         job0.valid = 1'b1;
         job0.sta   = corr_head.sta;
         job0.kind  = JOB_CORR;
@@ -532,11 +562,13 @@ module aud_atf
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      turn_r     <= 1'b1;
-      load_ptr_r <= '0;
+      turn_r       <= 1'b1;
+      load_ptr_r   <= '0;
+      class_last_r <= CLASS_CORR;
     end else if (job0.valid) begin
       turn_r <= !scan_pop;
       if (load_issue != '0) load_ptr_r <= load_ring;
+      if (!scan_pop) class_last_r <= class_pick;
     end
   end
 
