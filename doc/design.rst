@@ -125,6 +125,12 @@ the cycle the last decision is taken, and it returns to idle at once when the
 end frees no block. A walk must still end before the next one starts, so the
 busy flag of a queue is cleared only after its walk end is visible.
 
+The correction and the airtime count of a walk wait in queues of four
+entries in ``aud_bat_walk``, and a walk end waits only while one of them is
+full. One walk takes at least 16 cycles and the scheduler issues a waiting
+correction within 12 (section 5.2), so the queues fill only when the
+scheduler is held for other reasons, such as a full TIM or post queue.
+
 The table below gives the cycles of one walk of an acknowledged one-MPDU
 batch, with the next completion already matched. The receive, check and
 match of a completion (7 cycles) overlap the previous walk.
@@ -493,11 +499,14 @@ ring's round starts at 2.
 ------------------------
 
 Pending stations are kept as a flag vector (``aud_atf_pend``) with a
-round-robin scan. Jobs issue on even cycles, from the scan or from a priority
-class that takes, in order, a refill of a ring's leading stations, a close
-and a correction. Pending stations get at least every second slot, so one
-station is popped at least every 4 cycles and the settle bound is
-4 x ``NUM_STA`` + 24 cycles.
+round-robin scan. Jobs issue on even cycles, from the scan or from three
+classes: a refill of a ring's leading stations, a close and a correction.
+Pending stations get at least every second slot, so one station is popped
+at least every 4 cycles and the settle bound is 4 x ``NUM_STA`` + 24 cycles.
+The three classes share the other slots in turn, and the class served last
+goes behind the other two. A close or correction at the head of its queue
+that can issue is therefore issued within six slots (12 cycles), and a
+refill likewise.
 
 The stages of a job are listed below.
 
