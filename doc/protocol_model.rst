@@ -225,8 +225,8 @@ A job is either the evaluation of a pending station or the close of a taken
 station. In each issue slot the write stage places the station it holds, the
 read stage moves up, and the read stage takes a new job or stays empty. The
 pending flags are popped in any order and a waiting close can issue in any
-slot, which covers the round-robin scan, the priority classes and the close
-FIFO of the RTL. No job is issued for the station of the job ahead of it, as
+slot, which covers the round-robin scan, the classes that take turns and the
+close FIFO of the RTL. No job is issued for the station of the job ahead of it, as
 two jobs of one station never overlap in the RTL.
 
 The events are listed below.
@@ -342,6 +342,7 @@ Constant            Value    Effect
 ``LEAD_TIME_FAIL``  true     any presented candidate can be withdrawn, otherwise only
                              one taken on another ring
 ``CORRECTION``      false    completion corrections as jobs of their own
+``OWED_MAX``        2        corrections of one station and ring waiting at once
 ``RING_COUNT``      1        rings of one AC on different radios
 ==================  =======  ==========================================================
 
@@ -356,9 +357,11 @@ Constant            Value    Effect
   3,133,968 more in its queue, when it was stopped after 1,500 s (section 4).
 - The completion correction. It changes only the deficit of the station on
   its ring and never its list. With ``CORRECTION`` true a take owes one
-  correction of plus or minus 1, issued at any time after the take, and the
-  full run passes in 979 s (section 4), which is over the limit of ``make
-  model``.
+  correction of plus or minus 1, issued at any time after the take, and up
+  to ``OWED_MAX`` (2) corrections of a station and ring can wait at once, as
+  the walk's correction queue allows. With one correction owed at most, the
+  full run passed in 979 s (section 4), which is over the limit of ``make
+  model``. The run with two owed has not been made.
 - Staging of the presented candidates and their per-cycle check, the records
   of the front and of the next list's head, and the dead flag of a failed
   candidate. The first two stations of the current list are presented at

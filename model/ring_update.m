@@ -28,6 +28,11 @@ const
   -- one completion correction per take, at any time after it
   CORRECTION: false;
 
+  -- corrections of one station and ring that can wait at once, because
+  -- the walk queues corrections and a station can be taken again before
+  -- the correction of its last batch has issued
+  OWED_MAX: 2;
+
 type
   sta_t:     scalarset(STA_COUNT);
   ring_t:    scalarset(RING_COUNT);
@@ -84,8 +89,8 @@ var
   -- pending flags, popped in any order
   pending: array[sta_t] of boolean;
 
-  -- a taken batch whose completion correction has not yet issued
-  owed: array[sta_t] of array[ring_t] of boolean;
+  -- taken batches whose completion corrections have not yet issued
+  owed: array[sta_t] of array[ring_t] of 0..OWED_MAX;
 
   -- pipeline: read, then decide and write
   rd: stage_rec;
@@ -431,8 +436,8 @@ ruleset r: ring_t; k: slot_t do
     assert entry[s][r].place = list_place(ring[r].current) "presented station not in the current list";
     unlink(r, ring[r].current, s);
     entry[s][r].place := P_TAKEN;
-    if CORRECTION then
-      owed[s][r] := true;
+    if CORRECTION & owed[s][r] < OWED_MAX then
+      owed[s][r] := owed[s][r] + 1;
     endif;
   end;
 end;
@@ -488,9 +493,9 @@ ruleset s: sta_t; r: ring_t; charge: 0..CHARGE_MAX do
 end;
 
 ruleset s: sta_t; r: ring_t; delta: delta_t do
-  rule "pipeline, correction" owed[s][r] & delta != 0 & may_issue(s) ==>
+  rule "pipeline, correction" owed[s][r] > 0 & delta != 0 & may_issue(s) ==>
   begin
-    owed[s][r] := false;
+    owed[s][r] := owed[s][r] - 1;
     advance();
     issue(s);
     rd.kind := JOB_CORR;
@@ -512,7 +517,7 @@ startstate "reset" begin
       entry[s][r].deficit := 0;
       entry[s][r].credit := CR_OLD;
       ledger[s][r] := 0;
-      owed[s][r] := false;
+      owed[s][r] := 0;
       credited[s][r][0] := false;
       credited[s][r][1] := false;
     endfor;
