@@ -503,10 +503,12 @@ round-robin scan. Jobs issue on even cycles, from the scan or from three
 classes: a refill of a ring's leading stations, a close and a correction.
 Pending stations get at least every second slot, so one station is popped
 at least every 4 cycles and the settle bound is 4 x ``NUM_STA`` + 24 cycles.
-The three classes share the other slots in turn, and the class served last
-goes behind the other two. A close or correction at the head of its queue
-that can issue is therefore issued within six slots (12 cycles), and a
-refill likewise.
+Among the other slots refills go first, then closes, then corrections. A
+close or correction that could issue and was passed over in two slots of
+the three classes goes ahead of the others in the next, a correction
+before a close. A correction at the head of its queue that can issue is
+therefore issued within six slots (12 cycles), and a close within eight
+(16 cycles).
 
 The stages of a job are listed below.
 

@@ -57,6 +57,9 @@ module aud_atf
   localparam int SIDE_W = $clog2(SIDE_DEPTH + 1);
   localparam int REFRESH_W = 7;
 
+  localparam int SKIP_MAX = 2;  // class slots a waiting close or correction yields
+  localparam int SKIP_W = 2;
+
   // Issue classes beside the pending scan
   typedef enum logic [1:0] {
     CLASS_LOAD,
@@ -125,9 +128,14 @@ module aud_atf
   logic      [   RING_W-1:0]            load_ptr_r;
   logic      [   RING_W-1:0]            dead_ptr_r;
   logic                                 turn_r;
-  job_class_e                           class_last_r;
   job_class_e                           class_pick;
   logic                                 class_ok;
+  logic      [   SKIP_W-1:0]            close_skip_r;
+  logic      [   SKIP_W-1:0]            corr_skip_r;
+  logic                                 close_due;
+  logic                                 close_wait;
+  logic                                 corr_wait;
+  logic                                 corr_due;
   logic                                 room;
   job_t                                 job0;
 
@@ -472,10 +480,11 @@ module aud_atf
   // Every job leaves at most one record in each side queue
   assign room = 32'(tim_count) + 3 <= SIDE_DEPTH && 32'(post_count) + 3 <= SIDE_DEPTH;
 
-  // Pending stations get at least every second issue slot. Front refills,
-  // closes and corrections share the others in turn, and the class served
-  // last goes to the back, because under three busy lanes a fixed order
-  // left corrections waiting long enough to hold the completion walks.
+  // Pending stations get at least every second issue slot. Front refills and
+  // closes go first among the others, because a ring presents nothing
+  // without them, and a close places its station in its own job. A close or
+  // correction passed over twice goes first, so that refills from three busy
+  // lanes cannot hold corrections back, and with them the completion walks.
   always_comb begin
     logic                   open;
     logic                   load_ok;
@@ -508,25 +517,17 @@ module aud_atf
     corr_ok = !corr_empty && !(job2_r.valid && job2_r.sta == corr_head.sta);
     scan_ok = scan_valid && !(job2_r.valid && job2_r.sta == scan_sta);
 
-    // Class order, rotated past the class served last
-    class_ok = load_ok || close_ok || corr_ok;
-    case (class_last_r)
-      CLASS_LOAD: begin
-        if (close_ok) class_pick = CLASS_CLOSE;
-        else if (corr_ok) class_pick = CLASS_CORR;
-        else class_pick = CLASS_LOAD;
-      end
-      CLASS_CLOSE: begin
-        if (corr_ok) class_pick = CLASS_CORR;
-        else if (load_ok) class_pick = CLASS_LOAD;
-        else class_pick = CLASS_CLOSE;
-      end
-      default: begin
-        if (load_ok) class_pick = CLASS_LOAD;
-        else if (close_ok) class_pick = CLASS_CLOSE;
-        else class_pick = CLASS_CORR;
-      end
-    endcase
+    // Class order and its skip guard
+    class_ok   = load_ok || close_ok || corr_ok;
+    close_wait = close_ok;
+    corr_wait  = corr_ok;
+    corr_due   = corr_ok && corr_skip_r == SKIP_W'(SKIP_MAX);
+    close_due  = close_ok && close_skip_r == SKIP_W'(SKIP_MAX);
+    if (corr_due) class_pick = CLASS_CORR;
+    else if (close_due) class_pick = CLASS_CLOSE;
+    else if (load_ok) class_pick = CLASS_LOAD;
+    else if (close_ok) class_pick = CLASS_CLOSE;
+    else class_pick = CLASS_CORR;
 
     job0 = '0;
     load_issue = '0;
@@ -564,11 +565,15 @@ module aud_atf
     if (!i_rst_n) begin
       turn_r       <= 1'b1;
       load_ptr_r   <= '0;
-      class_last_r <= CLASS_CORR;
+      close_skip_r <= '0;
+      corr_skip_r  <= '0;
     end else if (job0.valid) begin
       turn_r <= !scan_pop;
       if (load_issue != '0) load_ptr_r <= load_ring;
-      if (!scan_pop) class_last_r <= class_pick;
+      if (close_pop) close_skip_r <= '0;
+      else if (!scan_pop && close_wait && !close_due) close_skip_r <= close_skip_r + 1'b1;
+      if (corr_pop) corr_skip_r <= '0;
+      else if (!scan_pop && corr_wait && !corr_due) corr_skip_r <= corr_skip_r + 1'b1;
     end
   end
 
