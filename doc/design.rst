@@ -122,8 +122,11 @@ end is offered to the window state in the cycle of ``o_walk_done``, and the
 next job is taken in the cycle its end is granted. The buffer offers the
 queue-state read of a walk in the cycle the request arrives and the end in
 the cycle the last decision is taken, and it returns to idle at once when the
-end frees no block. A walk must still end before the next one starts, so the
-busy flag of a queue is cleared only after its walk end is visible.
+end frees no block. Otherwise it issues one list read per freed block and
+takes the next walk with the last of them, whose block leaves two cycles
+later, while the next walk's queue-state read is under way. A walk must
+still end before the next one starts, so the busy flag of a queue is
+cleared only after its walk end is visible.
 
 The correction and the airtime count of a walk wait in queues of four
 entries in ``aud_bat_walk``, and a walk end waits only while one of them is

@@ -295,10 +295,18 @@ module aud_buf_walk
   logic              free_issue;
   logic              run_done;
   logic              free_none;
+  logic              free_last;
+  logic              walk_open;
 
   assign run_done   = (state_r == W_RUN) && (decided_r == total_r) && reader_idle;
   assign free_issue = (state_r == W_FREE) && (free_index_r < free_to_r);
   assign free_none  = (i_wend_rsp.free_from >= i_wend_rsp.free_to);
+
+  // The next walk is taken with the last list read of a release. That read
+  // and the one before it are still in the RAM's two-cycle pipeline, and the
+  // next walk writes the list no sooner than its queue-state read returns.
+  assign free_last  = (state_r == W_FREE) && (!free_issue || (free_index_r + 1'b1 == free_to_r));
+  assign walk_open  = (state_r == W_IDLE) || free_last;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -339,8 +347,9 @@ module aud_buf_walk
           end
         end
         W_FREE: begin
-          if (!free_issue && free_pending_r == '0) begin
-            state_r <= W_IDLE;
+          if (free_last) begin
+            if (!i_walk_valid) state_r <= W_IDLE;
+            else state_r <= i_wstart_ready ? W_WAIT : W_START;
           end
         end
         default: state_r <= W_IDLE;
@@ -349,7 +358,7 @@ module aud_buf_walk
   end
 
   always_ff @(posedge i_clk) begin
-    if (state_r == W_IDLE && i_walk_valid) begin
+    if (walk_open && i_walk_valid) begin
       walk_r <= i_walk;
     end
   end
@@ -393,12 +402,12 @@ module aud_buf_walk
     end
   end
 
-  assign o_walk_ready = (state_r == W_IDLE);
+  assign o_walk_ready = walk_open;
   assign o_walk_done = done_r;
   // Start and end are offered in the cycle they become known, to save a
   // cycle at each. Every count behind the end has settled by run_done.
-  assign o_wstart_valid = (state_r == W_START) || ((state_r == W_IDLE) && i_walk_valid);
-  assign o_wstart = (state_r == W_IDLE) ? i_walk : walk_r;
+  assign o_wstart_valid = (state_r == W_START) || (walk_open && i_walk_valid);
+  assign o_wstart = walk_open ? i_walk : walk_r;
 
   assign o_wend_valid = (state_r == W_END) || run_done;
   assign o_wend_queue = walk_r.queue;
