@@ -461,6 +461,9 @@ module aud_buf_walk
   a_free_ports :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(free_pending_r[1] && blk_valid && flush));
+  a_free_before_list :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      list_push |-> free_pending_r == '0);
   a_dec_in_walk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dec_valid |-> state_r == W_RUN);
   a_kept_bound :
