@@ -225,9 +225,9 @@ A job is either the evaluation of a pending station or the close of a taken
 station. In each issue slot the write stage places the station it holds, the
 read stage moves up, and the read stage takes a new job or stays empty. The
 pending flags are popped in any order and a waiting close can issue in any
-slot, which covers the round-robin scan, the classes that take turns and the
-close FIFO of the RTL. No job is issued for the station of the job ahead of it, as
-two jobs of one station never overlap in the RTL.
+slot, which covers the round-robin scan, the issue order with its skip guard
+and the close FIFO of the RTL. No job is issued for the station of the job
+ahead of it, as two jobs of one station never overlap in the RTL.
 
 The events are listed below.
 
