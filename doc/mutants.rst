@@ -193,7 +193,7 @@ design document gives it, and kills it.
      - Outcome
      - Waiver
    * - 3
-     - ``aud_buf_walk.sv:306``
+     - ``aud_buf_walk.sv:314``
      - ``stuck_reset``
      - ``done_r         <= 1'b0;``
      - ``done_r         <= 1'b1;``
@@ -201,7 +201,7 @@ design document gives it, and kills it.
      - killed
      -
    * - 4
-     - ``aud_bat_walk.sv:119``
+     - ``aud_bat_walk.sv:121``
      - ``drop_term``
      - ``assign job_start   = ((state_r == W_IDLE) || end_take) && (src_request != '0);``
      - ``assign job_start   = ((state_r == W_IDLE) || end_take);``
@@ -305,7 +305,7 @@ design document gives it, and kills it.
      - killed
      -
    * - 25
-     - ``aud_atf.sv:819``
+     - ``aud_atf.sv:856``
      - ``swap_add_sub``
      - ``for (int r = N_RADIO - 1; r >= 0; r--) begin``
      - ``for (int r = N_RADIO + 1; r >= 0; r--) begin``
@@ -329,7 +329,7 @@ design document gives it, and kills it.
      - killed
      -
    * - 28
-     - ``aud_bat_walk.sv:127``
+     - ``aud_bat_walk.sv:129``
      - ``swap_add_sub``
      - ``src_last_r <= 3'(N_SRC - 1);``
      - ``src_last_r <= 3'(N_SRC + 1);``
@@ -361,7 +361,7 @@ design document gives it, and kills it.
      - waived
      - Equivalent, see section 7
    * - 34
-     - ``aud_atf.sv:204``
+     - ``aud_atf.sv:222``
      - ``invert_condition``
      - ``if (requests[x] && RING_W'(x) > ptr) begin``
      - ``if (!(requests[x] && RING_W'(x) > ptr)) begin``
