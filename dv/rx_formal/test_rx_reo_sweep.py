@@ -58,8 +58,8 @@ async def random_sweep(dut):
 
     follow_w = len(dut.i_follow)
     grp_w = len(dut.i_grp)
-    # pass flag of an operation, above last, flush, win, slot, resv and status
-    pass_bit = 1 + 1 + 2 + (grp_w - DESC_W - 1) + 1 + 3
+    # pass flag of an operation, just below its descriptor
+    pass_bit = follow_w - 3 - SESS_W - DESC_W - 1
     rec = None
     rec_ready = 0
     grp = None
@@ -148,17 +148,17 @@ async def random_sweep(dut):
             dut.i_flush.value = int(flush)
             dut.i_hold.value = int(random.random() < 0.2)
             back = None
-            if retire:
+            if retire and bit(dut.head_token):
                 head = int(dut.head_op.value)
-                token = not head >> pass_bit & 1 or head & 1
-                if head >> (follow_w - 3) == OP_CHECK and token:
-                    back = head >> (follow_w - 3 - SESS_W) & ((1 << SESS_W) - 1)
+                back = head >> (follow_w - 3 - SESS_W) & ((1 << SESS_W) - 1)
             retired = retire
 
             # the grants depend on every input of this cycle
             await Timer(1, unit="ps")
             rec_ready = bit(dut.rec_ready)
             grp_ready = bit(dut.grp_ready)
+            assert bit(dut.follow_token) == int(follow and handed is not None), \
+                f"follow-up {follow_op:#x} decoded with the wrong token"
 
     dut._log.info("events: %s", seen)
     for name, count in seen.items():
