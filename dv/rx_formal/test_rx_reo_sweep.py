@@ -13,6 +13,7 @@ STA_W = 1
 SESS_W = STA_W + 3
 OP_CHECK, OP_FIND, OP_TIME = 5, 6, 7
 DESC_W = 89
+LASTS_W = 6
 PHASES = 20
 PHASE_CYCLES = 1000
 
@@ -85,11 +86,14 @@ async def random_sweep(dut):
             if grp is not None and grp_ready:
                 grp = None
 
-            # records and groups, held until taken
+            # records and groups, held until taken. Records carry stamp 0 and
+            # groups a stamp within 31 of it either way, as the input unit
+            # keeps them, so either can be the older.
             if rec is None and random.random() < rec_rate:
                 rec = record()
             if grp is None and random.random() < rec_rate / 4:
-                grp = random.getrandbits(grp_w)
+                grp = random.getrandbits(grp_w - LASTS_W)
+                grp |= (random.randint(-31, 31) % (1 << LASTS_W)) << (grp_w - LASTS_W)
             dut.i_rec_valid.value = int(rec is not None)
             dut.i_rec.value = rec or 0
             dut.i_grp_valid.value = int(grp is not None)
