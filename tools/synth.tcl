@@ -72,10 +72,10 @@ link_design $top
 
 read_sdc $sdc_file
 
-# The reset net is left unbuffered until placement, so its fan-out would
-# dominate every estimate. It is timed again in the layout flow.
+# The constraints leave the reset out of timing for the early layout stages
+# only. The estimate buffers its net, so it is timed here like every input.
 if {[llength [get_ports -quiet i_rst_n]]} {
-  set_false_path -from [get_ports i_rst_n]
+  unset_path_exceptions -from [get_ports i_rst_n]
 }
 
 # ============================================================================
