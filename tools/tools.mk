@@ -60,9 +60,12 @@ SYNTH_SUMMARY = grep -h 'FLOW-04[0-6]' $(SYNTH_DIR)/synth.log
 # results, with their times kept, and -o stops make from building them again.
 # Because -o also hides a newer netlist, every earlier result is removed
 # when the checksum of the layout inputs has changed, and a stopped run
-# resumes only on the same inputs.
+# resumes only on the same inputs. The final report sources the router's
+# wiring check from LAYOUT_HOOKS.
 LAYOUT_CORES   ?= 4
 LAYOUT_TARGET  ?= finish
+LAYOUT_SDC     ?= syn/aud_top.sdc
+LAYOUT_HOOKS   := $(TOOLS_DIR)/wiring.tcl
 LAYOUT_RESULTS  = $(abspath $(LAYOUT_DIR))/results/asap7/$(LAYOUT_UNIT)/base
 LAYOUT_CMD      = test -n "$(FLOW_HOME)" && mkdir -p $(LAYOUT_DIR) && \
 	cat $(LAYOUT_NETLIST) $(LAYOUT_INPUTS) | md5sum > $(LAYOUT_DIR)/inputs.new && \
@@ -75,6 +78,7 @@ LAYOUT_CMD      = test -n "$(FLOW_HOME)" && mkdir -p $(LAYOUT_DIR) && \
 	  -o $(LAYOUT_RESULTS)/1_2_yosys.v -o $(LAYOUT_RESULTS)/1_2_yosys.sdc \
 	  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(LAYOUT_DIR)) \
 	  OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(LAYOUT_CORES) $(LAYOUT_VARIABLES) \
+	  AUD_WIRING_TCL=$(abspath $(LAYOUT_HOOKS)) \
 	  SYNTH_NETLIST_FILES=$(abspath $(LAYOUT_NETLIST)) $(LAYOUT_TARGET) \
 	  > $(LAYOUT_DIR)/flow.log 2>&1 || { tail -20 $(LAYOUT_DIR)/flow.log; exit 1; }
 
