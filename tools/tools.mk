@@ -40,12 +40,13 @@ SYNTH_UNITS  := aud_ing aud_buf aud_rcp aud_atf aud_agg aud_bat aud_csr
 SYNTH_KEEP   ?= $(if $(filter 1,$(SYNTH_HIER)),$(if $(filter aud_top,$(SYNTH_TOP)),$(foreach \
 	unit,$(SYNTH_UNITS),$(if $(wildcard rtl/$(unit).sv),$(unit)))))
 SYNTH_STAGES ?=
+SYNTH_SDC    ?= syn/aud_top.sdc
 SYNTH_SCRIPT := $(TOOLS_DIR)/synth.tcl
 SYNTH_CMD     = test -n "$(FLOW_HOME)" && mkdir -p $(SYNTH_DIR) && \
 	{ SYNTH_THREADS=$(JOBS) SYNTH_KEEP="$(SYNTH_KEEP)" SYNTH_EFFORT=$(SYNTH_EFFORT) \
 	SYNTH_STAGES=$(SYNTH_STAGES) \
 	$(GATESYN) $(SYNTH_SCRIPT) $(SYNTH_DIR) $(SYNTH_TOP) rtl/$(SYNTH_TOP).f \
-	syn/aud_top.sdc $(PLATFORM_DIR) > $(SYNTH_DIR)/synth.log 2>&1 || \
+	$(SYNTH_SDC) $(PLATFORM_DIR) > $(SYNTH_DIR)/synth.log 2>&1 || \
 	{ grep -h ERROR $(SYNTH_DIR)/synth.log; exit 1; }; }
 
 # Whole-design estimate: cells, area, slack and the latest path
@@ -73,7 +74,7 @@ LAYOUT_CMD      = test -n "$(FLOW_HOME)" && mkdir -p $(LAYOUT_DIR) && \
 	  rm -rf $(addprefix $(LAYOUT_DIR)/,logs objects reports results); } && \
 	mv $(LAYOUT_DIR)/inputs.new $(LAYOUT_DIR)/inputs.md5 && mkdir -p $(LAYOUT_RESULTS) && \
 	cp -p $(LAYOUT_NETLIST) $(LAYOUT_RESULTS)/1_2_yosys.v && \
-	cp -p syn/aud_top.sdc $(LAYOUT_RESULTS)/1_2_yosys.sdc && \
+	cp -p $(LAYOUT_SDC) $(LAYOUT_RESULTS)/1_2_yosys.sdc && \
 	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  -o $(LAYOUT_RESULTS)/1_2_yosys.v -o $(LAYOUT_RESULTS)/1_2_yosys.sdc \
 	  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(LAYOUT_DIR)) \
