@@ -128,7 +128,7 @@ pnr-%: LAYOUT_UNIT    = $*
 pnr-%: LAYOUT_SIZE    = $(PNR_SIZE)
 pnr-%: LAYOUT_VARIABLES = AUD_UNIT=$* AUD_SIZE="$(PNR_SIZE)" \
 	AUD_MACRO_LEF_DIR=$(abspath $(PNR_LEFS))
-pnr-%: LAYOUT_INPUTS  = syn/aud_top.sdc syn/config.mk $(wildcard syn/*.tcl) \
+pnr-%: LAYOUT_INPUTS  = syn/aud_top.sdc syn/config.mk $(wildcard syn/*.tcl) $(LAYOUT_HOOKS) \
 	$(wildcard $(PNR_LEFS)/*.lef)
 pnr-%: LAYOUT_DIR     = $(PNR_DIR)/$*
 pnr-%: LAYOUT_NETLIST = $(PNR_DIR)/$*/synth/$*.v

@@ -12,6 +12,7 @@ CORNERS = ("WC", "BC")
 SIDES = ("setup", "hold")
 AREA_KEYS = ("cell_area", "macro_area", "die_area")
 ROUTING_KEYS = ("routed_nets", "unrouted_nets", "drc")
+WIRING_KEYS = ("wiring_faults", "opens")
 
 SECTION = re.compile(r"^== (.+)$")
 KEY_VALUE = re.compile(r"^(\w+)\s+(-?\d+(?:\.\d+)?)$")
@@ -19,6 +20,7 @@ START = re.compile(r"^Startpoint: (\S+)")
 END = re.compile(r"^Endpoint: (\S+)")
 CORNER = re.compile(r"^Corner: (\S+)$")
 SLACK = re.compile(r"^\s*(-?\d+(?:\.\d+)?)\s+slack \((MET|VIOLATED)\)$")
+FAULT = re.compile(r"^([a-z_]+)\s+(\S+)\s+(-?\d+(?:\.\d+)?)\s+(-?\d+(?:\.\d+)?)\s+(\S.*)$")
 
 
 class ReportError(Exception):
@@ -77,16 +79,43 @@ def read_path(path, title, lines, corner):
     return float(found["slack"]), found["status"] == "MET", found["start"], found["end"]
 
 
+def read_faults(path, figures):
+    """Fault list of the wiring check, which must agree with the summary."""
+    if not path.is_file():
+        raise ReportError(f"{path}: missing")
+    kinds = {}
+    first = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        if not line.strip():
+            continue
+        match = FAULT.match(line.strip())
+        if not match:
+            raise ReportError(f"{path}:{number}: cannot parse '{line.strip()}'")
+        kinds[match.group(1)] = kinds.get(match.group(1), 0) + 1
+        if len(first) < 3:
+            first.append(f"{match.group(1)} {match.group(5)} {match.group(2)} "
+                         f"({match.group(3)}, {match.group(4)})")
+    if sum(kinds.values()) != figures["wiring_faults"] or \
+            kinds.get("open", 0) != figures["opens"]:
+        raise ReportError(f"{path}: {sum(kinds.values())} faults listed, "
+                          f"{int(figures['wiring_faults'])} in the summary")
+    return kinds, first
+
+
 def read_unit(layout_dir, unit):
-    path = layout_dir / unit / "reports" / "asap7" / unit / "base" / "6_signoff.rpt"
+    reports = layout_dir / unit / "reports" / "asap7" / unit / "base"
+    path = reports / "6_signoff.rpt"
     if not path.is_file():
         raise ReportError(f"{path}: missing")
     sections = split_sections(path)
-    for name in ("cells", "routing"):
+    for name in ("cells", "routing", "wiring"):
         if name not in sections:
             raise ReportError(f"{path}: no section '{name}'")
     figures = read_values(path, sections["cells"], ("cells", "macros") + AREA_KEYS)
     figures.update(read_values(path, sections["routing"], ROUTING_KEYS))
+    figures.update(read_values(path, sections["wiring"], WIRING_KEYS))
+    figures["fault_kinds"], figures["first_faults"] = read_faults(reports / "6_wiring.rpt",
+                                                                  figures)
     paths = {}
     for corner in CORNERS:
         for side in SIDES:
@@ -105,7 +134,7 @@ def main():
 
     header = (f"{'unit':<9} {'cells':>7} {'area um2':>9} {'macros':>6} "
               + " ".join(f"{side + ' ' + corner:>9}" for corner in CORNERS for side in SIDES)
-              + f" {'drc':>5} {'unrouted':>8}  result")
+              + f" {'drc':>5} {'unrouted':>8} {'faults':>6}  result")
     print(header)
     failures = []
     for unit in args.units:
@@ -113,13 +142,18 @@ def main():
             figures, paths = read_unit(args.layout_dir, unit)
         except (ReportError, OSError) as error:
             print(f"{unit:<9} {'':>7} {'':>9} {'':>6} " + " ".join(f"{'':>9}" for _ in range(4))
-                  + f" {'':>5} {'':>8}  FAIL")
+                  + f" {'':>5} {'':>8} {'':>6}  FAIL")
             failures.append(f"{unit}: {error}")
             continue
 
         problems = []
         if figures["unrouted_nets"]:
             problems.append(f"{int(figures['unrouted_nets'])} unrouted nets")
+        if figures["wiring_faults"]:
+            kinds = ", ".join(f"{count} {kind}" for kind, count in
+                              sorted(figures["fault_kinds"].items()))
+            problems.append(f"{int(figures['wiring_faults'])} wiring faults ({kinds}), "
+                            f"first {'; '.join(figures['first_faults'])}")
         if figures["drc"]:
             problems.append(f"{int(figures['drc'])} DRC violations")
         for (side, corner), (slack, met, start, end) in paths.items():
@@ -130,7 +164,8 @@ def main():
         slacks = " ".join(f"{paths[side, corner][0]:>9.2f}" for corner in CORNERS
                           for side in SIDES)
         print(f"{unit:<9} {int(figures['cells']):>7} {area:>9.0f} {int(figures['macros']):>6} "
-              f"{slacks} {int(figures['drc']):>5} {int(figures['unrouted_nets']):>8}  "
+              f"{slacks} {int(figures['drc']):>5} "
+              f"{int(figures['unrouted_nets']):>8} {int(figures['wiring_faults']):>6}  "
               f"{'FAIL' if problems else 'pass'}")
         failures += [f"{unit}: {problem}" for problem in problems]
 

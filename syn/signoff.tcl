@@ -80,6 +80,38 @@ puts $report [format "unrouted_nets %d" $unrouted]
 puts $report [format "drc           %d" $drc_count]
 
 # ============================================================================
+# Wiring faults
+# ============================================================================
+
+# A net counts as routed above as soon as it has any wire, so opens are found
+# by the router's own wiring check, which the tools supply as the procedure
+# wiring_faults in the file named by AUD_WIRING_TCL. A failed check leaves
+# an error line here, which the report check cannot parse.
+set wiring_file [file join $::env(REPORTS_DIR) 6_wiring.rpt]
+file delete -force $wiring_file
+section $report wiring
+set result [catch {
+  source $::env(AUD_WIRING_TCL)
+  wiring_faults [file join $::env(REPORTS_DIR) 6_wiring.log]
+} faults]
+if {$result != 0} {
+  puts $report "error: [lindex [split $faults "\n"] 0]"
+} else {
+  set opens 0
+  set wiring [open $wiring_file w]
+  foreach fault $faults {
+    lassign $fault kind net layer x y
+    puts $wiring [format "%-9s %-4s %9s %9s %s" $kind $layer $x $y $net]
+    if {$kind eq "open"} {
+      incr opens
+    }
+  }
+  close $wiring
+  puts $report [format "wiring_faults %d" [llength $faults]]
+  puts $report [format "opens         %d" $opens]
+}
+
+# ============================================================================
 # Slack by corner
 # ============================================================================
 
