@@ -42,7 +42,8 @@ set_load 1.0 [all_outputs]
 # ============================================================================
 
 # The reset net is not buffered before placement, so the reset input is left
-# out of timing here. The layout flow takes it back after global placement.
+# out of timing here. Synthesis takes it back at once, because its estimate
+# buffers the net, and the layout flow after global placement.
 if {[llength [get_ports -quiet i_rst_n]]} {
   set_false_path -from [get_ports i_rst_n]
 }
