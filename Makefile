@@ -15,7 +15,7 @@ PRIM_TOPS := aud_ram_sp aud_ram_1r1w aud_fifo
 WAIVERS   := $(wildcard rtl/lint/*.vlt)
 MACRO_FILES := dv/macros/asap7_macro_models.sv
 
-.PHONY: all lint test soak elab model formal synth pnr gate mutants coverage clean
+.PHONY: all lint test soak elab model formal synth budgets pnr gate mutants coverage clean
 
 all: lint test elab
 
@@ -127,18 +127,38 @@ $(PNR_LEFS)/views.done: syn/macro_views.py
 pnr-%: LAYOUT_UNIT    = $*
 pnr-%: LAYOUT_SIZE    = $(PNR_SIZE)
 pnr-%: LAYOUT_VARIABLES = AUD_UNIT=$* AUD_SIZE="$(PNR_SIZE)" \
-	AUD_MACRO_LEF_DIR=$(abspath $(PNR_LEFS))
-pnr-%: LAYOUT_INPUTS  = syn/aud_top.sdc syn/config.mk $(wildcard syn/*.tcl) $(LAYOUT_HOOKS) \
+	AUD_MACRO_LEF_DIR=$(abspath $(PNR_LEFS)) SDC_FILE=$(abspath $(PNR_DIR)/$*/constraints.sdc)
+pnr-%: LAYOUT_SDC     = $(PNR_DIR)/$*/constraints.sdc
+pnr-%: LAYOUT_INPUTS  = $(LAYOUT_SDC) syn/config.mk $(filter-out syn/port_times.tcl,$(wildcard syn/*.tcl)) \
+	$(LAYOUT_HOOKS) \
 	$(wildcard $(PNR_LEFS)/*.lef)
 pnr-%: LAYOUT_DIR     = $(PNR_DIR)/$*
 pnr-%: LAYOUT_NETLIST = $(PNR_DIR)/$*/synth/$*.v
 pnr-%: EQUIV_DIR      = $(PNR_DIR)/$*/equiv
 pnr-%: SYNTH_STAGES   = $(abspath $(PNR_DIR)/$*/stages)
 pnr-%: $(PNR_LEFS)/views.done
+	mkdir -p $(LAYOUT_DIR) && cat syn/aud_top.sdc syn/ports/$*.sdc > $(LAYOUT_SDC).new
+	cmp -s $(LAYOUT_SDC).new $(LAYOUT_SDC) || cp $(LAYOUT_SDC).new $(LAYOUT_SDC)
 	$(MAKE) --no-print-directory synth SYNTH_TOP=$* SYNTH_DIR=$(PNR_DIR)/$*/synth \
-	  SYNTH_DEFINES="$(PNR_SIZE)" SYNTH_STAGES=$(SYNTH_STAGES)
+	  SYNTH_DEFINES="$(PNR_SIZE)" SYNTH_STAGES=$(SYNTH_STAGES) SYNTH_SDC=$(LAYOUT_SDC)
 	$(LAYOUT_CMD)
 	$(EQUIV_CMD)
+
+# The port delays of every unit come from the whole block, synthesized at
+# the layout size with the ports of the units kept and timed as one design.
+# They are written into syn/ports, which is committed.
+BUDGET_DIR := $(BUILD)/budgets
+OPENROAD   ?= openroad
+
+budgets:
+	$(MAKE) --no-print-directory synth SYNTH_TOP=aud_top SYNTH_HIER=1 \
+	  SYNTH_DIR=$(BUDGET_DIR)/synth SYNTH_DEFINES="$(PNR_SIZE)"
+	AUD_NETLIST=$(BUDGET_DIR)/synth/aud_top.v AUD_TOP=aud_top AUD_SDC=syn/aud_top.sdc \
+	  AUD_PLATFORM=$(PLATFORM_DIR) AUD_UNITS="$(PNR_UNITS)" \
+	  AUD_PORT_TIMES=$(BUDGET_DIR)/port_times.rpt AUD_PATHS=$(BUDGET_DIR)/paths.rpt \
+	  $(OPENROAD) -no_init -threads $(JOBS) -exit syn/port_times.tcl \
+	  > $(BUDGET_DIR)/timing.log 2>&1 || { tail -20 $(BUDGET_DIR)/timing.log; exit 1; }
+	$(PYTHON) syn/port_budgets.py $(BUDGET_DIR)/port_times.rpt syn/ports $(PNR_UNITS)
 
 # ============================================================================
 # Gate-level smoke tests

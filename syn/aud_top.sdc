@@ -20,8 +20,9 @@ set_clock_transition  $clock_transition  [get_clocks clk]
 # Ports
 # ============================================================================
 
-# Every port is registered on both sides of the boundary, so the budgets
-# below leave most of the period to the logic inside.
+# A share of the period on each side of every port. A unit laid out alone
+# reads its own maximum delays from syn/ports after this file, taken from the
+# timing of the whole block, and keeps these where no path sets them.
 set input_delay_max   [expr {0.20 * $clock_period}]
 set input_delay_min   [expr {0.05 * $clock_period}]
 set output_delay_max  [expr {0.20 * $clock_period}]
