@@ -6,6 +6,7 @@
 import argparse
 import re
 import sys
+import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
@@ -21,6 +22,12 @@ END = re.compile(r"^Endpoint: (\S+)")
 CORNER = re.compile(r"^Corner: (\S+)$")
 SLACK = re.compile(r"^\s*(-?\d+(?:\.\d+)?)\s+slack \((MET|VIOLATED)\)$")
 FAULT = re.compile(r"^([a-z_]+)\s+(\S+)\s+(-?\d+(?:\.\d+)?)\s+(-?\d+(?:\.\d+)?)\s+(\S.*)$")
+
+
+# Rules of the platform's KLayout deck whose markers are known artefacts of
+# the deck on this flow's GDS, with the reason. Every other marker fails.
+DECK_ARTEFACTS = {
+}
 
 
 class ReportError(Exception):
@@ -102,6 +109,33 @@ def read_faults(path, figures):
     return kinds, first
 
 
+def read_layout_drc(path):
+    """Violations by rule in the marker database of the platform's DRC deck."""
+    if not path.is_file():
+        raise ReportError(f"{path}: missing")
+    try:
+        root = ElementTree.parse(path).getroot()
+    except ElementTree.ParseError as error:
+        raise ReportError(f"{path}: {error}") from None
+    categories = root.find("categories")
+    items = root.find("items")
+    if root.tag != "report-database" or categories is None or items is None:
+        raise ReportError(f"{path}: not a marker database")
+    rules = {category.findtext("name", "").strip("'")
+             for category in categories.iter("category")}
+    if len(rules) < 2:
+        raise ReportError(f"{path}: no rules of the deck")
+    counts = {}
+    for number, item in enumerate(items.findall("item"), 1):
+        rule = (item.findtext("category") or "").strip("'")
+        if rule not in rules:
+            raise ReportError(f"{path}: item {number} names unknown rule '{rule}'")
+        counts[rule] = counts.get(rule, 0) + 1
+    if len(items) != sum(counts.values()):
+        raise ReportError(f"{path}: unknown element among the items")
+    return counts
+
+
 def read_unit(layout_dir, unit):
     reports = layout_dir / unit / "reports" / "asap7" / unit / "base"
     path = reports / "6_signoff.rpt"
@@ -116,6 +150,7 @@ def read_unit(layout_dir, unit):
     figures.update(read_values(path, sections["wiring"], WIRING_KEYS))
     figures["fault_kinds"], figures["first_faults"] = read_faults(reports / "6_wiring.rpt",
                                                                   figures)
+    figures["layout_drc"] = read_layout_drc(reports / "6_drc.lyrdb")
     paths = {}
     for corner in CORNERS:
         for side in SIDES:
@@ -134,7 +169,7 @@ def main():
 
     header = (f"{'unit':<9} {'cells':>7} {'area um2':>9} {'macros':>6} "
               + " ".join(f"{side + ' ' + corner:>9}" for corner in CORNERS for side in SIDES)
-              + f" {'drc':>5} {'unrouted':>8} {'faults':>6}  result")
+              + f" {'drc':>5} {'deck':>6} {'unrouted':>8} {'faults':>6}  result")
     print(header)
     failures = []
     for unit in args.units:
@@ -142,7 +177,7 @@ def main():
             figures, paths = read_unit(args.layout_dir, unit)
         except (ReportError, OSError) as error:
             print(f"{unit:<9} {'':>7} {'':>9} {'':>6} " + " ".join(f"{'':>9}" for _ in range(4))
-                  + f" {'':>5} {'':>8} {'':>6}  FAIL")
+                  + f" {'':>5} {'':>6} {'':>8} {'':>6}  FAIL")
             failures.append(f"{unit}: {error}")
             continue
 
@@ -156,6 +191,10 @@ def main():
                             f"first {'; '.join(figures['first_faults'])}")
         if figures["drc"]:
             problems.append(f"{int(figures['drc'])} DRC violations")
+        deck = {rule: count for rule, count in figures["layout_drc"].items()
+                if rule not in DECK_ARTEFACTS}
+        for rule, count in sorted(deck.items()):
+            problems.append(f"{count} markers of deck rule {rule}")
         for (side, corner), (slack, met, start, end) in paths.items():
             if slack < 0 or not met:
                 problems.append(f"{side} {corner} slack {slack:.3f} ps from {start} to {end}")
@@ -164,7 +203,7 @@ def main():
         slacks = " ".join(f"{paths[side, corner][0]:>9.2f}" for corner in CORNERS
                           for side in SIDES)
         print(f"{unit:<9} {int(figures['cells']):>7} {area:>9.0f} {int(figures['macros']):>6} "
-              f"{slacks} {int(figures['drc']):>5} "
+              f"{slacks} {int(figures['drc']):>5} {sum(deck.values()):>6} "
               f"{int(figures['unrouted_nets']):>8} {int(figures['wiring_faults']):>6}  "
               f"{'FAIL' if problems else 'pass'}")
         failures += [f"{unit}: {problem}" for problem in problems]
