@@ -47,6 +47,15 @@ Make target            Result
                        49 s (ring-update model: 558,904 states)
 =====================  =================================================
 
+The layouts of ``make pnr`` were judged by the criteria of that time. A net
+counted as routed as soon as it had any wire, so a net routed only in part
+passed, the platform's KLayout DRC deck was not run, and every unit port was
+given 20% of the period on each side. ``make synth`` left the reset input
+untimed. ``make pnr`` now adds the router's wiring check, the deck less its
+latch-up rule and port delays taken from the whole block, and ``make synth``
+times the reset (``syn/README.rst``, sections 2 and 3). The next runs of
+both targets replace their figures here.
+
 3. Soak
 =======
 
@@ -87,8 +96,15 @@ Simulation of the routed netlists          The gate-level checks run on synthesi
                                            netlists. The routed netlists are proved
                                            equal to their RTL instead
 Simulation with back-annotated delays      No delay file is written by the flow
-Physical verification beyond the router    The PDK has no sign-off DRC or LVS deck for
-                                           this platform beyond the flow's own checks
+KLayout DRC of the release layouts         The platform's deck was not run on them.
+                                           ``make pnr`` now runs it on every unit,
+                                           less its latch-up rule
+                                           (``syn/README.rst``, section 3.2)
+Latch-up rule of the KLayout deck          On ``aud_csr`` it had not finished after
+                                           26 minutes at 8 GB, and the largest unit
+                                           holds 45 times its cells
+LVS                                        The ASAP7 platform of the flow names no LVS
+                                           deck
 Power and IR drop analysis                 Not part of the release criteria
 The 16-bit admission time stamp wrap       It takes 67 seconds of block time, out of
                                            reach of simulation
