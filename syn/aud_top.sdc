@@ -20,8 +20,9 @@ set_clock_transition  $clock_transition  [get_clocks clk]
 # Ports
 # ============================================================================
 
-# Every port is registered on both sides of the boundary, so the budgets
-# below leave most of the period to the logic inside.
+# A share of the period on each side of every port. A unit laid out alone
+# reads its own maximum delays from syn/ports after this file, taken from the
+# timing of the whole block, and keeps these where no path sets them.
 set input_delay_max   [expr {0.20 * $clock_period}]
 set input_delay_min   [expr {0.05 * $clock_period}]
 set output_delay_max  [expr {0.20 * $clock_period}]
@@ -42,7 +43,8 @@ set_load 1.0 [all_outputs]
 # ============================================================================
 
 # The reset net is not buffered before placement, so the reset input is left
-# out of timing here. The layout flow takes it back after global placement.
+# out of timing here. Synthesis takes it back at once, because its estimate
+# buffers the net, and the layout flow after global placement.
 if {[llength [get_ports -quiet i_rst_n]]} {
   set_false_path -from [get_ports i_rst_n]
 }

@@ -40,12 +40,13 @@ SYNTH_UNITS  := aud_ing aud_buf aud_rcp aud_atf aud_agg aud_bat aud_csr
 SYNTH_KEEP   ?= $(if $(filter 1,$(SYNTH_HIER)),$(if $(filter aud_top,$(SYNTH_TOP)),$(foreach \
 	unit,$(SYNTH_UNITS),$(if $(wildcard rtl/$(unit).sv),$(unit)))))
 SYNTH_STAGES ?=
+SYNTH_SDC    ?= syn/aud_top.sdc
 SYNTH_SCRIPT := $(TOOLS_DIR)/synth.tcl
 SYNTH_CMD     = test -n "$(FLOW_HOME)" && mkdir -p $(SYNTH_DIR) && \
 	{ SYNTH_THREADS=$(JOBS) SYNTH_KEEP="$(SYNTH_KEEP)" SYNTH_EFFORT=$(SYNTH_EFFORT) \
 	SYNTH_STAGES=$(SYNTH_STAGES) \
 	$(GATESYN) $(SYNTH_SCRIPT) $(SYNTH_DIR) $(SYNTH_TOP) rtl/$(SYNTH_TOP).f \
-	syn/aud_top.sdc $(PLATFORM_DIR) > $(SYNTH_DIR)/synth.log 2>&1 || \
+	$(SYNTH_SDC) $(PLATFORM_DIR) > $(SYNTH_DIR)/synth.log 2>&1 || \
 	{ grep -h ERROR $(SYNTH_DIR)/synth.log; exit 1; }; }
 
 # Whole-design estimate: cells, area, slack and the latest path
@@ -60,9 +61,12 @@ SYNTH_SUMMARY = grep -h 'FLOW-04[0-6]' $(SYNTH_DIR)/synth.log
 # results, with their times kept, and -o stops make from building them again.
 # Because -o also hides a newer netlist, every earlier result is removed
 # when the checksum of the layout inputs has changed, and a stopped run
-# resumes only on the same inputs.
+# resumes only on the same inputs. The final report sources the router's
+# wiring check from LAYOUT_HOOKS.
 LAYOUT_CORES   ?= 4
 LAYOUT_TARGET  ?= finish
+LAYOUT_SDC     ?= syn/aud_top.sdc
+LAYOUT_HOOKS   := $(TOOLS_DIR)/wiring.tcl
 LAYOUT_RESULTS  = $(abspath $(LAYOUT_DIR))/results/asap7/$(LAYOUT_UNIT)/base
 LAYOUT_CMD      = test -n "$(FLOW_HOME)" && mkdir -p $(LAYOUT_DIR) && \
 	cat $(LAYOUT_NETLIST) $(LAYOUT_INPUTS) | md5sum > $(LAYOUT_DIR)/inputs.new && \
@@ -70,11 +74,12 @@ LAYOUT_CMD      = test -n "$(FLOW_HOME)" && mkdir -p $(LAYOUT_DIR) && \
 	  rm -rf $(addprefix $(LAYOUT_DIR)/,logs objects reports results); } && \
 	mv $(LAYOUT_DIR)/inputs.new $(LAYOUT_DIR)/inputs.md5 && mkdir -p $(LAYOUT_RESULTS) && \
 	cp -p $(LAYOUT_NETLIST) $(LAYOUT_RESULTS)/1_2_yosys.v && \
-	cp -p syn/aud_top.sdc $(LAYOUT_RESULTS)/1_2_yosys.sdc && \
+	cp -p $(LAYOUT_SDC) $(LAYOUT_RESULTS)/1_2_yosys.sdc && \
 	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  -o $(LAYOUT_RESULTS)/1_2_yosys.v -o $(LAYOUT_RESULTS)/1_2_yosys.sdc \
 	  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(LAYOUT_DIR)) \
 	  OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(LAYOUT_CORES) $(LAYOUT_VARIABLES) \
+	  AUD_WIRING_TCL=$(abspath $(LAYOUT_HOOKS)) \
 	  SYNTH_NETLIST_FILES=$(abspath $(LAYOUT_NETLIST)) $(LAYOUT_TARGET) \
 	  > $(LAYOUT_DIR)/flow.log 2>&1 || { tail -20 $(LAYOUT_DIR)/flow.log; exit 1; }
 
