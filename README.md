@@ -104,8 +104,12 @@ this release and what was not.
 
 ## Release
 
-This is version 1.0 (`VERSION` reads 0x0001_0000). A release is cut from a
-commit on which `.ci/run` and the five release checks above pass:
+The last release is version 1.0 (`VERSION` reads 0x0001_0000). This tree
+carries RTL changes made after it (admission with no free block, the aging
+sweep at lossless heads, BlockAckReq requests that wait for room, the
+register port in reset and the completion path), which have not been laid
+out. A release is cut from a commit on which `.ci/run` and the five release
+checks above pass:
 
 ```
 .ci/run
@@ -114,7 +118,9 @@ make synth pnr gate soak model
 
 ## Measured results
 
-Figures are those a make target measured on the RTL of this release.
+Figures are those a make target measured on the RTL of this tree, except
+the rows of `make pnr`, `make gate` and `make soak`, which were measured on
+the RTL of release 1.0 and have not been run on this RTL.
 The simulated figures come from `make test` (entry of `dv/testlist.py` in
 parentheses), at the cycle level, and are converted to rates at the 480 MHz
 target clock.
@@ -139,12 +145,13 @@ target clock.
 | Clock at the slow corner, full size, synthesis with a layout estimate | 480 MHz | met, +42 ps at 2,083 ps | `make synth` |
 | Cells, registers, area, full size | | 456,599 cells, 92,392 registers, 699,897 um^2 | `make synth` |
 | RAM macros, full size | | 104 SRAM (2,048 x 39), 1,044 register files (128 x 64) | `make synth` |
-| Unit layouts at 64 stations and 1,024 blocks | every net routed, no DRC, no negative slack at WC and BC | all 7 units pass, worst setup +84.5 ps (aud_atf, WC), worst hold +4.8 ps (aud_buf, BC), each routed netlist proved equal to its RTL | `make pnr` |
-| Synthesized netlists from unknown values | every control output known after reset, `top_smoke` passes | both pass: every control output known after reset at the layout size, `top_smoke` on the full-size netlist with the same simulated time as on the RTL | `make gate` |
-| Stress seeds of about 150,000 descriptors each, every mode change interleaved | no hang, no descriptor lost or duplicated | all 4 seeds pass (154,821 to 168,484 descriptors) | `make soak` |
+| Unit layouts at 64 stations and 1,024 blocks, RTL of release 1.0 | every net routed, no DRC, no negative slack at WC and BC | all 7 units pass, worst setup +84.5 ps (aud_atf, WC), worst hold +4.8 ps (aud_buf, BC), each routed netlist proved equal to its RTL | `make pnr` |
+| Synthesized netlists from unknown values, RTL of release 1.0 | every control output known after reset, `top_smoke` passes | both pass: every control output known after reset at the layout size, `top_smoke` on the full-size netlist with the same simulated time as on the RTL | `make gate` |
+| Stress seeds of about 150,000 descriptors each, every mode change interleaved, RTL of release 1.0 | no hang, no descriptor lost or duplicated | all 4 seeds pass (154,821 to 168,484 descriptors) | `make soak` |
 
-The unit layouts of `make pnr` at 64 stations and 1,024 blocks give the
-figures below (slack in ps, area of cells and macros in um^2, cells after
+The unit layouts of `make pnr` at 64 stations and 1,024 blocks, run on the
+RTL of release 1.0 with the port constraints and report checks of that
+release, give the figures below (slack in ps, area of cells and macros in um^2, cells after
 routing without fill, decap and tap cells). `syn/README.rst` gives the
 synthesis figures of each unit.
 
