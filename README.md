@@ -289,7 +289,7 @@ pattern.
 - The layout runs unit by unit at 64 stations and 1,024 blocks, not as one
   block at full size, because the full block is far past 40,000 cells
   (`syn/README.rst`). The full size is timed by the synthesis estimate
-  only, which meets the clock by 2 ps.
+  only, which meets the clock by 42 ps on this RTL.
 - One mutant is waived on an argument and two are proved equivalent
   (`doc/mutants.rst`).
 - The free-block list sends a freed block to its RAM FIFO when a refill
@@ -298,6 +298,30 @@ pattern.
   wait is possible in `aud_buf_free` when its cache runs dry, and would fire
   its `a_free_offered` assertion. This was found by reading the code, and no
   test or proof of Aoudad-TM has shown it.
+- The RTL changes made after release 1.0 have not been laid out, and
+  `make pnr`, `make gate` and `make soak` have not been run on them.
+  `make pnr` now also runs the platform's KLayout DRC deck on each unit and
+  fails on any marker. Its one run, `aud_csr` on the RTL of release 1.0 with
+  the port delays of `make budgets`, left 883 markers in 12 rules (M4.S.5
+  362, GATE.S.1 275, M5.S.5 172, others 74), none reviewed yet, so
+  `make pnr` fails until they are. The deck's latch-up rule is left out
+  because it ran for over 26 minutes on that unit alone (`syn/README.rst`).
+- The unit port delays of `make budgets` come from the timing of the whole
+  block at the layout size, but the minimum delays for hold stay at 5% of
+  the period and are not derived from it. The tightest path across units
+  runs from one scheduler ring through `aud_agg` to another ring, +60.3 ps in
+  the timing of the whole block with ideal wires and -123 ps for a path of
+  the same kind in the synthesis estimate at the layout size.
+- The aging sweep keeps a floor per queue, the time stamp below which every
+  data frame is marked, so that it opens a queue with a management or EAPOL
+  head only when a frame behind it may need a mark. A floor left while
+  `LIFETIME` was 0 is not renewed, so once `LIFETIME` is set again, marks
+  behind such a head can wait up to one wrap of the time stamp (about 67
+  seconds). Data enqueued during a sweep's read can cause one open with
+  nothing to mark (`doc/design.rst`, section 2.8). Both were found by
+  reading the code, and no test shows them.
+- `aud_atf.sv` and `aud_atf_ring.sv` hold about 750 lines of logic each,
+  past the 600 at which the house style splits a module.
 
 ## Aoudad-RX
 
