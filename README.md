@@ -478,4 +478,11 @@ matches; any other failure, time-out or simulator error fails `make test`.
   allows two (`doc/mutants.rst`, section 7). All four are equivalent, and
   three of them are proved so by the equivalence checker. Row 56 rests on an
   argument, because the checker gave no answer from reset.
+- `INVALID_COUNT` and `BAR_IGNORED_COUNT` are counted after the input
+  arbiter, not at the radio's handshake, so under delivery backpressure
+  their events can reach the counters later than the record events.
+  Section 11 of `doc/rx_interface.rst` gives them no bound. This was found by
+  reading the code.
+- `aud_rx_reo_step.sv` holds about 830 lines of logic, past the 600 at which
+  the house style splits a module.
 - Layout, netlist checks and a release of this block have not been run.
