@@ -657,7 +657,11 @@ When a completion has been processed, its measured airtime is added to the
 station's airtime counter for the AC, and the station's deficit on the batch's
 radio and AC is corrected by the difference between the estimate charged at
 batch close and the measured airtime. A rate update between the estimate and
-the completion does not change the correction.
+the completion does not change the correction. Corrections of one station and
+ring apply in completion order, but their order against a later close or
+credit of that station on the ring is free. Because credits and corrections
+saturate (section 7.2), the deficit can then differ from the value that
+completion order would give by the amount cut off.
 
 7. Scheduling
 =============
