@@ -89,6 +89,16 @@ async def fill_buffer(env, goal, make, gain=0.9):
     return fill, free
 
 
+async def measure_window(env, window):
+    """Run the measured window; its first and last cycle and the buffer fullness sampled."""
+    start = env.cycle
+    fullness = []
+    while env.cycle - start < window:
+        fullness.append(1 - await env.free_blocks() / N_BLOCK)
+        await env.wait_cycles(SAMPLE)
+    return start, env.cycle, fullness
+
+
 def window_figures(env, start, end):
     """Handshakes, admitted descriptors, MPDUs dequeued and stations served in [start, end)."""
     handshakes = [stamp for stamp in env.ingress_cycles if start <= stamp < end]
@@ -153,12 +163,7 @@ async def target_throughput(dut):
     await env.cycles(500)
 
     # Measured window
-    start = env.cycle
-    fullness = []
-    while env.cycle - start < window:
-        fullness.append(1 - await env.free_blocks() / N_BLOCK)
-        await env.wait_cycles(SAMPLE)
-    end = env.cycle
+    start, end, fullness = await measure_window(env, window)
     cycles = end - start
     enqueued, admitted, dequeued_window, served, batch_count = window_figures(env, start, end)
     offered = cycles // 4
@@ -256,12 +261,7 @@ async def target_throughput_eager(dut):
                            loss=EAGER_LOSS, delay=EAGER_DELAY, idle_gap=4)
     await env.cycles(500)
 
-    start = env.cycle
-    fullness = []
-    while env.cycle - start < window:
-        fullness.append(1 - await env.free_blocks() / N_BLOCK)
-        await env.wait_cycles(SAMPLE)
-    end = env.cycle
+    start, end, fullness = await measure_window(env, window)
     cycles = end - start
     enqueued, admitted, dequeued_window, served, batch_count = window_figures(env, start, end)
     completed = times.completed_mpdus(start, end)
