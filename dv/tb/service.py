@@ -7,8 +7,8 @@ from collections import Counter
 import cocotb
 from cocotb.triggers import Timer
 
-from model.aud_model import LEAD_US, StationConfig
-from model.records import NO_STATION, REASON_NAME
+from model.aud_model import LEAD_US, RETURNED, StationConfig
+from model.records import NO_STATION, REASON_NAME, STATUS_NAME
 
 from . import regs
 from .env import CLOCK_NS
@@ -192,3 +192,16 @@ class Requester:
 async def stop_all(requesters):
     for requester in requesters:
         await requester.stop()
+
+
+def announce(env, name, lines):
+    """Print the chosen settings and their reasons before the stimulus starts."""
+    for line in lines:
+        print(f"SETTINGS {name}: {line}", flush=True)
+        env.log.info("settings %s: %s", name, line)
+
+
+def statuses(env, descs):
+    """Statuses of the descriptors that have been returned, counted by name."""
+    return Counter(STATUS_NAME[env.model.frames[desc.cookie].status] for desc in descs
+                   if env.model.frames[desc.cookie].state == RETURNED)

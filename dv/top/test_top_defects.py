@@ -15,7 +15,8 @@ from model.records import BE, DATA, EAPOL, MGMT, N_BLOCK, N_RADIO, REASON_NAME, 
 from tb import regs
 from tb.completions import CompletionTimes
 from tb.env import start_env
-from tb.service import TU_US, Feeder, now_us, reason, station, wait_until_us
+from tb.service import (TU_US, Feeder, announce, now_us, reason, station, statuses,
+                        wait_until_us)
 
 # One testlist entry per group selects its tests with +defect=<group>
 SELECTED = cocotb.plusargs.get("defect")
@@ -23,17 +24,6 @@ SELECTED = cocotb.plusargs.get("defect")
 
 def defect_test(group):
     return cocotb.test(skip=SELECTED not in (None, group))
-
-
-def announce(env, name, lines):
-    for line in lines:
-        print(f"SETTINGS {name}: {line}", flush=True)
-        env.log.info("settings %s: %s", name, line)
-
-
-def statuses(env, descs):
-    return Counter(STATUS_NAME[env.model.frames[desc.cookie].status] for desc in descs
-                   if env.model.frames[desc.cookie].state == RETURNED)
 
 
 async def drain_all(env, limit=400000, code=20000, stations=()):

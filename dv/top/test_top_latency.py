@@ -8,25 +8,14 @@ from collections import Counter
 import cocotb
 
 from model.aud_model import RETURNED
-from model.records import BE, NO_STATION, STATUS_NAME
+from model.records import BE, NO_STATION
 from model.sched import ESTIMATE_ERROR
 from tb.env import start_env
-from tb.service import (LATENCY_MAX, TU_US, Feeder, Requester, lead_holds, lead_statement,
-                        now_us, reason, set_timing, station, stop_all, wait_until_us)
+from tb.service import (LATENCY_MAX, TU_US, Feeder, Requester, announce, lead_holds,
+                        lead_statement, now_us, reason, set_timing, station, statuses, stop_all,
+                        wait_until_us)
 
 RATE = 50000
-
-
-def announce(env, name, lines):
-    """Print the chosen settings and their reasons before the stimulus starts."""
-    for line in lines:
-        print(f"SETTINGS {name}: {line}", flush=True)
-        env.log.info("settings %s: %s", name, line)
-
-
-def statuses(env, descs):
-    return Counter(STATUS_NAME[env.model.frames[desc.cookie].status] for desc in descs
-                   if env.model.frames[desc.cookie].state == RETURNED)
 
 
 def all_returned(env, descs):

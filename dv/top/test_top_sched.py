@@ -13,8 +13,8 @@ from model.records import (AC_TIDS, BE, BK, MGMT, N_RADIO, N_STA, NO_STATION, VI
                            airtime, byte_budget, mpdu_cost)
 from tb import regs
 from tb.env import CLOCK_NS, start_env
-from tb.service import (LATENCY_MAX, Feeder, Requester, lead_holds, lead_statement, now_us,
-                        reason, set_timing, station, stop_all, wait_until_us)
+from tb.service import (LATENCY_MAX, Feeder, Requester, announce, lead_holds, lead_statement,
+                        now_us, reason, set_timing, station, stop_all, wait_until_us)
 from tb.traffic import share_errors
 
 # One testlist entry per group selects its tests with +sched=<group>
@@ -25,12 +25,6 @@ RATE = 50000
 
 def sched_test(group):
     return cocotb.test(skip=SELECTED not in (None, group))
-
-
-def announce(env, name, lines):
-    for line in lines:
-        print(f"SETTINGS {name}: {line}", flush=True)
-        env.log.info("settings %s: %s", name, line)
 
 
 def all_returned(env, descs):
