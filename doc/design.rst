@@ -251,11 +251,13 @@ frames, so no data frame kept behind that one is older. When there is none, the
 floor is marked empty and the next data frame enqueued sets it, or it takes the
 time unit of the open when data was enqueued during the read. A lane's commit
 that takes frames clears the floor, and so does an enqueue behind a lone head
-or into an empty queue. A floor therefore lasts only while its head stays, and
-with ``LIFETIME`` set it is renewed at a pass once it is older than
-``LIFETIME``, well before the 16-bit time stamp wraps. A floor left while
-``LIFETIME`` was zero is not renewed, and once ``LIFETIME`` is set again it can
-delay the marks behind that head by up to one wrap (about 67 seconds). Peeks
+or into an empty queue. The sweep can open an empty queue on a peek answered
+before a flush or a walk end emptied it, and its commit then sets no floor, so
+the state of an empty queue stays all zero. A floor therefore lasts only while
+its head stays, and with ``LIFETIME`` set it is renewed at a pass once it is
+older than ``LIFETIME``, well before the 16-bit time stamp wraps. A floor left
+while ``LIFETIME`` was zero is not renewed, and once ``LIFETIME`` is set again
+it can delay the marks behind that head by up to one wrap (about 67 seconds). Peeks
 answered before a visit's commit show the queue as it was, so they do not open
 that queue again.
 

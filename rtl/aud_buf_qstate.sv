@@ -453,12 +453,12 @@ module aud_buf_qstate
         nxt.enq_open = 1'b0;
       end
 
-      // Batch commit. Only the sweep sets the floor, and a lane that takes
-      // frames clears it.
+      // Batch commit. Only the sweep sets the floor, but not in an empty queue,
+      // which a stale peek can open, and a lane that takes frames clears it.
       QOP_COMMIT: begin
         // Data enqueued during the sweep's read sits behind what it read, at or
         // after the open's time unit
-        if (s2_op_r.commit.floor_valid) begin
+        if (s2_op_r.commit.floor_valid && cur.chain) begin
           nxt.floor_valid = 1'b1;
           nxt.floor_none  = s2_op_r.commit.floor_none && !cur.enq_open;
           nxt.floor_ts    = s2_op_r.commit.floor_ts;
