@@ -127,6 +127,8 @@ TESTS += [
     Test("buf_unit_random_init", "aud_buf", ("rtl/aud_buf.f",), ("unit.buf.test_aud_buf",),
          seed=2, random_init=True),
     Test("buf_full", "aud_buf", ("rtl/aud_buf.f",), ("unit.buf.test_aud_buf_full",), seed=3),
+    Test("buf_floor_empty", "aud_buf", ("rtl/aud_buf.f",), ("unit.buf.test_aud_buf_floor",),
+         seed=4),
 ]
 
 # ============================================================================

@@ -113,6 +113,8 @@ class Context:
         self.done = 0
         self.first_beat = None
         self.last_beat = None
+        # Floor valid, floor empty and floor time stamp of a sweep commit
+        self.floor = (1, 0, 0x5A5A)
 
     def start(self, queue, consume=None, extra=None):
         bench = self.bench
@@ -181,7 +183,8 @@ class Context:
         retries = min(self.consume, self.retries)
         fresh = self.consume - retries
         last_new = self.ptrs[self.consume - 1] if fresh else 0
-        return pack_commit(self.queue, retries, fresh, last_new), retries, fresh
+        floor = self.floor if self.ctx == SWEEP else (0, 0, 0)
+        return pack_commit(self.queue, retries, fresh, last_new, floor), retries, fresh
 
     def on_commit(self):
         bench = self.bench
@@ -396,7 +399,8 @@ class Bench:
         assert due not in self.expect, f"two queue-state operations granted in cycle {self.cycle}"
         after = self.head_key(queue)
         must = before[0] != after[0] or (after[0] and before[1] != after[1])
-        self.expect[due] = (kind, queue, must, self.model.queue(queue).view())
+        state = self.model.queue(queue)
+        self.expect[due] = (kind, queue, must, state.view(), state.live() > 0)
         self.ops += 1
 
     def check_qstate(self):
@@ -409,7 +413,7 @@ class Bench:
             assert not event, "queue event with no operation that changes a queue"
             assert not peek, "peek result with no peek"
             return
-        kind, queue, must, (retries, fresh, retry_head, send_head) = entry
+        kind, queue, must, (retries, fresh, retry_head, send_head), live = entry
         backlog = int(retries + fresh > 0)
         head = retry_head if retries else send_head
         if event:
@@ -431,6 +435,9 @@ class Bench:
         value, unknown = value_and_unknown(dut.u_qstate.s3_state_r)
         self.check_view(f"{kind} of queue {queue}, stored state", unpack_state(value),
                         unpack_state(unknown), (retries, fresh, retry_head, send_head))
+        if not live:
+            assert value == 0 and unknown == 0, \
+                f"{kind} of queue {queue}: empty queue stored as {value:#x}, unknown {unknown:#x}"
         assert peek == int(kind == "peek"), f"{kind} of queue {queue}: peek valid {peek}"
         if peek:
             value, unknown = value_and_unknown(dut.o_peek)

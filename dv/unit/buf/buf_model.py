@@ -88,8 +88,10 @@ def pack_enq(queue, slot):
     return (queue << SLOT_BITS) | slot
 
 
-def pack_commit(queue, retries, fresh, last_new):
-    value = queue
+def pack_commit(queue, retries, fresh, last_new, floor=(0, 0, 0)):
+    floor_valid, floor_none, floor_ts = floor
+    value = (floor_valid << 1 | floor_none) << TS_W | floor_ts
+    value = (value << QUEUE_W) | queue
     value = (value << MPDUN_W) | retries
     value = (value << MPDUN_W) | fresh
     return (value << PTR_W) | last_new
