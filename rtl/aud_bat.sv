@@ -44,6 +44,7 @@ module aud_bat
     output logic       o_dec_valid,
     input  logic       i_dec_ready,
     output walk_dec_t  o_dec,
+    input  logic       i_walk_drained,
     input  logic       i_walk_done,
 
     // Occupancy and releases from admission
@@ -239,6 +240,7 @@ module aud_bat
       .o_dec_valid   (o_dec_valid),
       .i_dec_ready   (i_dec_ready),
       .o_dec         (o_dec),
+      .i_walk_drained(i_walk_drained),
       .i_walk_done   (i_walk_done),
       .o_rel_valid   (rel_valid),
       .i_rel_ready   (rel_ready),

@@ -224,7 +224,9 @@ module aud_bat_rx
     end
   end
 
-  assign o_bitmap_data = bitmap_r[{walk_bank_r, i_bitmap_word}];
+  // The walk reading a bitmap is that of the last job taken. The walk before
+  // it can still hold the other bank until it is done.
+  assign o_bitmap_data = bitmap_r[{!fill_bank_r, i_bitmap_word}];
 
   // ==========================================================================
   // Lookup and job

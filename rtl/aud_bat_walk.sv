@@ -35,6 +35,7 @@ module aud_bat_walk
     output logic       o_dec_valid,
     input  logic       i_dec_ready,
     output walk_dec_t  o_dec,
+    input  logic       i_walk_drained,
     input  logic       i_walk_done,
 
     // Releases
@@ -71,25 +72,48 @@ module aud_bat_walk
   typedef enum logic [1:0] {
     W_IDLE,
     W_REQUEST,
-    W_BEATS,
-    W_END
+    W_BEATS
   } walk_state_e;
 
   // ==========================================================================
   // Job selection
   // ==========================================================================
 
+  // The front walk streams and decides. Once its last beat is decided it
+  // moves to the tail, which waits for the walk to be done and sends the
+  // window end, while the front requests the next walk.
   walk_state_e                state_r;
   logic        [   N_SRC-1:0] src_request;
   logic        [         7:0] src_pick;
   logic        [         2:0] src_last_r;
   logic                       job_start;
-  logic                       walk_over;
   logic                       end_take;
+  logic                       close_take;
   job_kind_e                  kind_r;
   logic        [ RADIO_W-1:0] radio_r;
   logic        [ RADIO_W-1:0] pick_radio;
   logic        [ N_RADIO-1:0] rx_free;
+  logic                       tail_valid_r;
+  logic                       tail_drained_r;
+  logic                       tail_done_r;
+  logic                       front_drained_r;
+  logic                       front_done_r;
+  logic                       drained_tail;
+  logic                       drained_front;
+  logic                       done_tail;
+  logic                       done_front;
+  job_kind_e                  done_kind;
+  logic        [ RADIO_W-1:0] done_radio;
+  job_kind_e                  tail_kind_r;
+  logic        [ RADIO_W-1:0] tail_radio_r;
+
+  // Walks drain and are done in the order they were requested
+  assign drained_tail  = i_walk_drained && tail_valid_r && !tail_drained_r;
+  assign drained_front = i_walk_drained && !drained_tail;
+  assign done_tail  = i_walk_done && tail_valid_r && !tail_done_r;
+  assign done_front = i_walk_done && !done_tail;
+  assign done_kind  = done_tail ? tail_kind_r : kind_r;
+  assign done_radio = done_tail ? tail_radio_r : radio_r;
 
   always_comb begin
     pick_radio = '0;
@@ -100,8 +124,7 @@ module aud_bat_walk
       end
     end
     for (int r = 0; r < N_RADIO; r++) begin
-      rx_free[r] = (state_r == W_BEATS) && i_walk_done && (kind_r == JOB_RADIO)
-                 && (radio_r == RADIO_W'(r));
+      rx_free[r] = i_walk_done && (done_kind == JOB_RADIO) && (done_radio == RADIO_W'(r));
     end
   end
   queue_t                     queue_r;
@@ -206,11 +229,9 @@ module aud_bat_walk
           end
         end
 
-        W_BEATS, W_END: begin
+        W_BEATS: begin
           if (end_take) begin
             state_r <= job_start ? W_REQUEST : W_IDLE;
-          end else if (walk_over) begin
-            state_r <= W_END;
           end
         end
 
@@ -229,7 +250,7 @@ module aud_bat_walk
       o_flush_end <= 1'b0;
     end else begin
       o_rx_free <= rx_free;
-      o_flush_end <= end_take && (kind_r == JOB_FLUSH);
+      o_flush_end <= close_take && (tail_kind_r == JOB_FLUSH);
     end
   end
 
@@ -514,56 +535,135 @@ module aud_bat_walk
   // byte passes through, so the subtract is only as wide as the airtime.
   localparam int DIFF_W = MEAS_W + 2;
 
-  logic signed [DIFF_W-1:0] diff_r;
-  logic        [       7:0] diff_low_r;
+  logic                     end_room;
+  logic signed [DIFF_W-1:0] tail_diff_r;
+  logic        [       7:0] tail_diff_low_r;
   logic        [ DEF_W-1:0] delta;
+  queue_id_t                tail_queue_r;
+  logic        [  AC_W-1:0] tail_ac_r;
+  logic        [MEAS_W-1:0] tail_airtime_r;
+  logic                     tail_ssn_found_r;
+  logic        [  SN_W-1:0] tail_ssn_r;
+  logic                     tail_pending_r;
+  logic        [RELN_W-1:0] tail_released_r;
+
+  // The front passes its walk to the tail once its last beat has been
+  // decided, or once the buffer has taken the end of a walk without beats,
+  // and the tail is free
+  logic last_seen_r;
+  logic last_done_r;
+  logic front_over;
 
   always_ff @(posedge i_clk) begin
-    if (state_r == W_REQUEST) begin
-      diff_r     <= $signed({4'b0000, estimate_r[AIR_W-1:8]}) - $signed({2'b00, airtime_r});
-      diff_low_r <= estimate_r[7:0];
+    if (!i_rst_n || (state_r == W_REQUEST)) begin
+      last_seen_r <= 1'b0;
+      last_done_r <= 1'b0;
+    end else begin
+      if (take_beat && i_wbeat.last) begin
+        last_seen_r <= 1'b1;
+      end
+      if (s3_valid_r && s3_r.head.beat.last) begin
+        last_done_r <= 1'b1;
+      end
+    end
+  end
+
+  assign front_over = last_done_r || front_drained_r || drained_front;
+  assign close_take = o_end_valid && i_end_grant;
+  assign end_room   = !tail_valid_r || close_take;
+  assign end_take   = (state_r == W_BEATS) && front_over && end_room;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tail_valid_r    <= 1'b0;
+      tail_drained_r  <= 1'b0;
+      tail_done_r     <= 1'b0;
+      front_drained_r <= 1'b0;
+      front_done_r    <= 1'b0;
+    end else begin
+      if (end_take) begin
+        tail_valid_r   <= 1'b1;
+        tail_drained_r <= front_drained_r || drained_front;
+        tail_done_r    <= front_done_r || done_front;
+      end else if (close_take) begin
+        tail_valid_r   <= 1'b0;
+        tail_drained_r <= 1'b0;
+        tail_done_r    <= 1'b0;
+      end else begin
+        if (drained_tail) begin
+          tail_drained_r <= 1'b1;
+        end
+        if (done_tail) begin
+          tail_done_r <= 1'b1;
+        end
+      end
+
+      if (end_take) begin
+        front_drained_r <= 1'b0;
+        front_done_r    <= 1'b0;
+      end else begin
+        if (drained_front) begin
+          front_drained_r <= 1'b1;
+        end
+        if (done_front) begin
+          front_done_r <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (end_take) begin
+      tail_kind_r      <= kind_r;
+      tail_radio_r     <= radio_r;
+      tail_queue_r     <= queue_r;
+      tail_ac_r        <= ac_r;
+      tail_airtime_r   <= airtime_r;
+      tail_ssn_found_r <= ssn_found_r;
+      tail_ssn_r       <= ssn_r;
+      tail_pending_r   <= pending_r;
+      tail_released_r  <= released_r;
+      tail_diff_r      <= $signed({4'b0000, estimate_r[AIR_W-1:8]}) - $signed({2'b00, airtime_r});
+      tail_diff_low_r  <= estimate_r[7:0];
     end
   end
 
   always_comb begin
-    if (diff_r > $signed(DIFF_W'(2 ** (DEF_W - 9) - 1))) begin
+    if (tail_diff_r > $signed(DIFF_W'(2 ** (DEF_W - 9) - 1))) begin
       delta = {1'b0, {(DEF_W - 1) {1'b1}}};
-    end else if (diff_r < -$signed(DIFF_W'(2 ** (DEF_W - 9)))) begin
+    end else if (tail_diff_r < -$signed(DIFF_W'(2 ** (DEF_W - 9)))) begin
       delta = {1'b1, {(DEF_W - 1) {1'b0}}};
     end else begin
-      delta = {diff_r[DEF_W-9:0], diff_low_r};
+      delta = {tail_diff_r[DEF_W-9:0], tail_diff_low_r};
     end
   end
 
-  assign end_needs_corr = (kind_r == JOB_RADIO);
-  assign end_needs_occ = (released_r != '0);
+  assign end_needs_corr = (tail_kind_r == JOB_RADIO);
+  assign end_needs_occ = (tail_released_r != '0);
   assign side_busy      = (end_needs_corr && (corr_full || cnt_full))
                         || (end_needs_occ && o_occ_valid);
 
-  // The end is offered in the cycle of walk done, and the next job starts
-  // in the cycle of its grant.
-  assign walk_over   = (state_r == W_END) || ((state_r == W_BEATS) && i_walk_done);
-  assign o_end_valid = walk_over && !side_busy;
-  assign end_take    = o_end_valid && i_end_grant;
-  assign o_end.queue = queue_r;
-  assign o_end.flush = (kind_r == JOB_FLUSH);
-  assign o_end.ssn_found = ssn_found_r;
-  assign o_end.ssn = ssn_r;
-  assign o_end.pending = pending_r;
+  // The end is offered in the cycle of walk done
+  assign o_end_valid = tail_valid_r && (tail_done_r || done_tail) && !side_busy;
+  assign o_end.queue = tail_queue_r;
+  assign o_end.flush = (tail_kind_r == JOB_FLUSH);
+  assign o_end.ssn_found = tail_ssn_found_r;
+  assign o_end.ssn = tail_ssn_r;
+  assign o_end.pending = tail_pending_r;
 
   // Corrections and airtime counts queue here, so a walk ends without waiting
   // for the scheduler to take the correction of the walk before it
-  assign side_push     = end_take && end_needs_corr;
+  assign side_push     = close_take && end_needs_corr;
 
-  assign corr_in.radio = radio_r;
-  assign corr_in.ac    = ac_r;
-  assign corr_in.sta   = queue_id.sta;
+  assign corr_in.radio = tail_radio_r;
+  assign corr_in.ac    = tail_ac_r;
+  assign corr_in.sta   = tail_queue_r.sta;
   assign corr_in.delta = delta;
 
   assign cnt_in.kind   = CNT_AIRTIME;
-  assign cnt_in.sta    = queue_id.sta;
-  assign cnt_in.ac     = ac_r;
-  assign cnt_in.amount = airtime_r;
+  assign cnt_in.sta    = tail_queue_r.sta;
+  assign cnt_in.ac     = tail_ac_r;
+  assign cnt_in.amount = tail_airtime_r;
 
   aud_fifo #(
       .DEPTH(SIDE_DEPTH),
@@ -601,7 +701,7 @@ module aud_bat_walk
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_occ_valid <= 1'b0;
-    end else if (end_take && end_needs_occ) begin
+    end else if (close_take && end_needs_occ) begin
       o_occ_valid <= 1'b1;
     end else if (i_occ_ready) begin
       o_occ_valid <= 1'b0;
@@ -611,9 +711,9 @@ module aud_bat_walk
   // The decrement is loaded only by a walk that sends it, because a walk that
   // does not wait for it may end while an earlier value is still offered.
   always_ff @(posedge i_clk) begin
-    if (end_take && end_needs_occ) begin
-      o_occ.queue <= queue_r;
-      o_occ.count <= released_r;
+    if (close_take && end_needs_occ) begin
+      o_occ.queue <= tail_queue_r;
+      o_occ.count <= tail_released_r;
     end
   end
 
@@ -622,22 +722,22 @@ module aud_bat_walk
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  logic [OUTN_W+4:0] beats_in_r;
-  logic [OUTN_W+4:0] decs_out_r;
+  logic [31:0] beats_in_r;
+  logic [31:0] decs_out_r;
   logic [       1:0] walks_open_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       walks_open_r <= '0;
-    end else if (o_walk_valid && i_walk_ready) begin
+    end else if (o_walk_valid && i_walk_ready && !close_take) begin
       walks_open_r <= walks_open_r + 1'b1;
-    end else if (o_end_valid && i_end_grant) begin
+    end else if (close_take && !(o_walk_valid && i_walk_ready)) begin
       walks_open_r <= walks_open_r - 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || (state_r == W_REQUEST)) begin
+    if (!i_rst_n) begin
       beats_in_r <= '0;
       decs_out_r <= '0;
     end else begin
@@ -678,28 +778,46 @@ module aud_bat_walk
   ))
   else $error("aud_bat_walk: walk beat changed before ready");
 
-  a_one_walk :
+  a_two_walks :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_walk_valid && i_walk_ready |-> walks_open_r == '0)
-  else $error("aud_bat_walk: second walk started before the end of the first");
+      o_walk_valid && i_walk_ready |-> walks_open_r < 2'd2)
+  else $error("aud_bat_walk: third walk started before the end of the first");
+
+  a_walk_queues_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_walk_valid |-> !tail_valid_r || (tail_queue_r != queue_r))
+  else $error("aud_bat_walk: walk of a queue whose previous walk has not ended");
+
+  a_drained_in_walk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_walk_drained |-> (tail_valid_r && !tail_drained_r)
+                         || ((state_r == W_BEATS) && !front_drained_r))
+  else $error("aud_bat_walk: walk drained outside a walk");
+
+  a_beat_after_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_beat |-> !last_seen_r)
+  else $error("aud_bat_walk: walk beat after the last one");
 
   a_beat_in_walk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wbeat_valid |-> state_r == W_BEATS)
   else $error("aud_bat_walk: walk beat outside a walk");
 
   a_done_in_walk :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_walk_done |-> state_r == W_BEATS)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_walk_done |-> (tail_valid_r && tail_drained_r && !tail_done_r)
+                      || ((state_r == W_BEATS) && front_drained_r && !front_done_r))
   else $error("aud_bat_walk: walk done outside a walk");
 
-  // Every beat has had its decision taken when the buffer ends the walk
+  // Every beat has had its decision taken when the buffer takes the end
   a_one_decision_per_beat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_walk_done |-> !s2_valid_r && !s3_valid_r && dec_empty
+      i_walk_drained |-> !s2_valid_r && !s3_valid_r && dec_empty
                       && (beats_in_r == decs_out_r))
   else $error("aud_bat_walk: walk done with %0d beats and %0d decisions", beats_in_r, decs_out_r);
 
   a_dec_only_in_walk :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dec_valid |-> state_r == W_BEATS)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_dec_valid |-> (state_r == W_BEATS) || (tail_valid_r && !tail_drained_r))
   else $error("aud_bat_walk: decision outside a walk");
 
   a_flush_segments :
