@@ -120,6 +120,7 @@ module aud_bat
   rx_job_t     [N_RADIO-1:0]            job;
   logic        [N_RADIO-1:0]            job_free;
   logic        [ WORD_W-1:0]            bitmap_word;
+  logic                                 bitmap_bank;
   logic        [N_RADIO-1:0][     63:0] bitmap_data;
 
   logic                                 rel_valid;
@@ -205,6 +206,7 @@ module aud_bat
         .o_job          (job[r]),
         .i_job_free     (job_free[r]),
         .i_bitmap_word  (bitmap_word),
+        .i_bitmap_bank  (bitmap_bank),
         .o_bitmap_data  (bitmap_data[r]),
         .o_proto_err    (o_evt_proto_err[r])
     );
@@ -223,6 +225,7 @@ module aud_bat
       .i_rx_job      (job),
       .o_rx_free     (job_free),
       .o_bitmap_word (bitmap_word),
+      .o_bitmap_bank (bitmap_bank),
       .i_bitmap_data (bitmap_data),
       .i_local_valid (local_valid),
       .o_local_pop   (local_pop),

@@ -16,6 +16,7 @@ module aud_bat_walk
     input  rx_job_t    [N_RADIO-1:0]       i_rx_job,
     output logic       [N_RADIO-1:0]       o_rx_free,
     output logic       [ WORD_W-1:0]       o_bitmap_word,
+    output logic                           o_bitmap_bank,
     input  logic       [N_RADIO-1:0][63:0] i_bitmap_data,
     input  logic                           i_local_valid,
     output logic                           o_local_pop,
@@ -72,23 +73,30 @@ module aud_bat_walk
   typedef enum logic [1:0] {
     W_IDLE,
     W_REQUEST,
-    W_BEATS
+    W_WAIT
   } walk_state_e;
 
   // ==========================================================================
   // Job selection
   // ==========================================================================
 
-  // The front walk streams and decides. Once its last beat is decided it
-  // moves to the tail, which waits for the walk to be done and sends the
-  // window end, while the front requests the next walk.
+  // A walk passes three stages. The request stage takes a job and has the
+  // buffer read its queue state, the front streams and decides, and the
+  // tail waits for the walk to be done and sends the window end. The
+  // request stage ends when the front takes its walk, once the front's last
+  // beat is decided.
   walk_state_e                state_r;
   logic        [   N_SRC-1:0] src_request;
   logic        [         7:0] src_pick;
   logic        [         2:0] src_last_r;
   logic                       job_start;
   logic                       end_take;
+  logic                       tail_take;
   logic                       close_take;
+  logic                       front_valid_r;
+  logic                       last_seen_r;
+  logic                       last_done_r;
+  logic                       front_over;
   job_kind_e                  kind_r;
   logic        [ RADIO_W-1:0] radio_r;
   logic        [ RADIO_W-1:0] pick_radio;
@@ -129,16 +137,32 @@ module aud_bat_walk
   end
   queue_t                     queue_r;
   logic        [   EXP_W-1:0] expired_r;
-  logic        [    SN_W-1:0] first_sn_r;
   logic        [    SN_W-1:0] start_sn_r;
   logic        [BMBEAT_W-1:0] beats_r;
   logic        [   AIR_W-1:0] estimate_r;
   logic        [  MEAS_W-1:0] airtime_r;
   logic        [ RETRY_W-1:0] retry_limit_r;
   logic        [    AC_W-1:0] ac_r;
+  logic                       bank_r;
   queue_id_t                  queue_id;
+  job_kind_e                  next_kind_r;
+  queue_t                     next_queue_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the TID is read, for the AC of the front walk
+  queue_id_t                  next_queue_id;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [ RADIO_W-1:0] next_radio_r;
+  logic                       next_bank_r;
+  logic        [   EXP_W-1:0] next_expired_r;
+  logic        [    SN_W-1:0] next_first_sn_r;
+  logic        [    SN_W-1:0] next_start_sn_r;
+  logic        [BMBEAT_W-1:0] next_beats_r;
+  logic        [   AIR_W-1:0] next_estimate_r;
+  logic        [  MEAS_W-1:0] next_airtime_r;
+  logic        [ N_RADIO-1:0] take_bank_r;
 
   assign queue_id    = queue_r;
+  assign next_queue_id = next_queue_r;
   assign src_request = {i_flush_valid, i_local_valid, i_rx_job_valid};
   assign src_pick    = rr_pick(8'(src_request), src_last_r, N_SRC);
   assign job_start   = ((state_r == W_IDLE) || end_take) && (src_request != '0);
@@ -155,43 +179,63 @@ module aud_bat_walk
     end
   end
 
+  // Bitmap bank of each radio's next job, as its receiver fills them in turn
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      take_bank_r <= '0;
+    end else begin
+      take_bank_r <= take_bank_r ^ o_rx_job_take;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (job_start) begin
-      expired_r  <= '0;
-      first_sn_r <= '0;
-      start_sn_r <= '0;
-      beats_r    <= '0;
-      estimate_r <= '0;
-      airtime_r  <= '0;
-      radio_r    <= '0;
+      next_expired_r  <= '0;
+      next_first_sn_r <= '0;
+      next_start_sn_r <= '0;
+      next_beats_r    <= '0;
+      next_estimate_r <= '0;
+      next_airtime_r  <= '0;
+      next_radio_r    <= '0;
+      next_bank_r     <= 1'b0;
       if (src_pick[SRC_FLUSH]) begin
-        kind_r  <= JOB_FLUSH;
-        queue_r <= i_flush_queue;
+        next_kind_r  <= JOB_FLUSH;
+        next_queue_r <= i_flush_queue;
       end else if (src_pick[SRC_LOCAL]) begin
-        kind_r    <= JOB_LOCAL;
-        queue_r   <= i_local.queue;
-        expired_r <= i_local.expired;
+        next_kind_r    <= JOB_LOCAL;
+        next_queue_r   <= i_local.queue;
+        next_expired_r <= i_local.expired;
       end else begin
-        kind_r <= JOB_RADIO;
+        next_kind_r <= JOB_RADIO;
         if (src_pick[N_RADIO-1:0] != '0) begin
-          radio_r    <= pick_radio;
-          queue_r    <= i_rx_job[pick_radio].queue;
-          expired_r  <= i_rx_job[pick_radio].batch.expired;
-          first_sn_r <= i_rx_job[pick_radio].batch.first_sn;
-          start_sn_r <= i_rx_job[pick_radio].start_sn;
-          beats_r    <= i_rx_job[pick_radio].beats;
-          estimate_r <= i_rx_job[pick_radio].batch.estimate;
-          airtime_r  <= i_rx_job[pick_radio].airtime;
+          next_radio_r    <= pick_radio;
+          next_bank_r     <= take_bank_r[pick_radio];
+          next_queue_r    <= i_rx_job[pick_radio].queue;
+          next_expired_r  <= i_rx_job[pick_radio].batch.expired;
+          next_first_sn_r <= i_rx_job[pick_radio].batch.first_sn;
+          next_start_sn_r <= i_rx_job[pick_radio].start_sn;
+          next_beats_r    <= i_rx_job[pick_radio].beats;
+          next_estimate_r <= i_rx_job[pick_radio].batch.estimate;
+          next_airtime_r  <= i_rx_job[pick_radio].airtime;
         end
       end
     end
   end
 
-  // Retry limit and AC, held for the whole walk
+  // Front walk, with the retry limit and AC held for the whole walk
   always_ff @(posedge i_clk) begin
-    if (state_r == W_REQUEST) begin
-      ac_r          <= tid_to_ac(queue_id.tid);
-      retry_limit_r <= i_ac_cfg[tid_to_ac(queue_id.tid)].retry_limit;
+    if (end_take) begin
+      kind_r        <= next_kind_r;
+      queue_r       <= next_queue_r;
+      radio_r       <= next_radio_r;
+      bank_r        <= next_bank_r;
+      expired_r     <= next_expired_r;
+      start_sn_r    <= next_start_sn_r;
+      beats_r       <= next_beats_r;
+      estimate_r    <= next_estimate_r;
+      airtime_r     <= next_airtime_r;
+      ac_r          <= tid_to_ac(next_queue_id.tid);
+      retry_limit_r <= i_ac_cfg[tid_to_ac(next_queue_id.tid)].retry_limit;
     end
   end
 
@@ -225,11 +269,11 @@ module aud_bat_walk
 
         W_REQUEST: begin
           if (i_walk_ready) begin
-            state_r <= W_BEATS;
+            state_r <= W_WAIT;
           end
         end
 
-        W_BEATS: begin
+        W_WAIT: begin
           if (end_take) begin
             state_r <= job_start ? W_REQUEST : W_IDLE;
           end
@@ -241,8 +285,8 @@ module aud_bat_walk
   end
 
   assign o_walk_valid = (state_r == W_REQUEST);
-  assign o_walk.queue = queue_r;
-  assign o_walk.mode  = (kind_r == JOB_FLUSH) ? WALK_FLUSH : WALK_COMPLETE;
+  assign o_walk.queue = next_queue_r;
+  assign o_walk.mode  = (next_kind_r == JOB_FLUSH) ? WALK_FLUSH : WALK_COMPLETE;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -300,7 +344,7 @@ module aud_bat_walk
   logic   [        1:0] in_flight;
 
   assign in_flight = 2'(s2_valid_r) + 2'(s3_valid_r);
-  assign o_wbeat_ready = (state_r == W_BEATS)
+  assign o_wbeat_ready = front_valid_r && !last_seen_r && !front_drained_r
                        && (int'(dec_count) + int'(in_flight) < FIFO_DEPTH)
                        && (int'(rel_count) + int'(in_flight) < FIFO_DEPTH);
   assign take_beat = i_wbeat_valid && o_wbeat_ready;
@@ -327,9 +371,9 @@ module aud_bat_walk
   end
 
   always_ff @(posedge i_clk) begin
-    if (state_r == W_REQUEST) begin
+    if (end_take) begin
       out_index_r <= '0;
-      new_sn_r    <= first_sn_r;
+      new_sn_r    <= next_first_sn_r;
     end else if (take_beat && beat_out) begin
       if (out_index_r != '1) begin
         out_index_r <= out_index_r + 1'b1;
@@ -367,6 +411,7 @@ module aud_bat_walk
   end
 
   assign o_bitmap_word = s2_r.word;
+  assign o_bitmap_bank = bank_r;
 
   always_comb begin
     bitmap_data = '0;
@@ -465,7 +510,7 @@ module aud_bat_walk
   logic [RELN_W-1:0] released_r;
 
   always_ff @(posedge i_clk) begin
-    if (state_r == W_REQUEST) begin
+    if (end_take) begin
       ssn_found_r <= 1'b0;
       ssn_r       <= '0;
       pending_r   <= 1'b0;
@@ -550,12 +595,8 @@ module aud_bat_walk
   // The front passes its walk to the tail once its last beat has been
   // decided, or once the buffer has taken the end of a walk without beats,
   // and the tail is free
-  logic last_seen_r;
-  logic last_done_r;
-  logic front_over;
-
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || (state_r == W_REQUEST)) begin
+    if (!i_rst_n || end_take) begin
       last_seen_r <= 1'b0;
       last_done_r <= 1'b0;
     end else begin
@@ -571,7 +612,8 @@ module aud_bat_walk
   assign front_over = last_done_r || front_drained_r || drained_front;
   assign close_take = o_end_valid && i_end_grant;
   assign end_room   = !tail_valid_r || close_take;
-  assign end_take   = (state_r == W_BEATS) && front_over && end_room;
+  assign tail_take  = front_valid_r && front_over && end_room;
+  assign end_take   = (state_r == W_WAIT) && (!front_valid_r || tail_take);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -580,8 +622,15 @@ module aud_bat_walk
       tail_done_r     <= 1'b0;
       front_drained_r <= 1'b0;
       front_done_r    <= 1'b0;
+      front_valid_r   <= 1'b0;
     end else begin
       if (end_take) begin
+        front_valid_r <= 1'b1;
+      end else if (tail_take) begin
+        front_valid_r <= 1'b0;
+      end
+
+      if (tail_take) begin
         tail_valid_r   <= 1'b1;
         tail_drained_r <= front_drained_r || drained_front;
         tail_done_r    <= front_done_r || done_front;
@@ -598,7 +647,7 @@ module aud_bat_walk
         end
       end
 
-      if (end_take) begin
+      if (tail_take) begin
         front_drained_r <= 1'b0;
         front_done_r    <= 1'b0;
       end else begin
@@ -613,7 +662,7 @@ module aud_bat_walk
   end
 
   always_ff @(posedge i_clk) begin
-    if (end_take) begin
+    if (tail_take) begin
       tail_kind_r      <= kind_r;
       tail_radio_r     <= radio_r;
       tail_queue_r     <= queue_r;
@@ -778,20 +827,22 @@ module aud_bat_walk
   ))
   else $error("aud_bat_walk: walk beat changed before ready");
 
-  a_two_walks :
+  a_three_walks :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_walk_valid && i_walk_ready |-> walks_open_r < 2'd2)
-  else $error("aud_bat_walk: third walk started before the end of the first");
+      o_walk_valid && i_walk_ready |-> walks_open_r < 2'd3)
+  else $error("aud_bat_walk: fourth walk started before the end of the first");
 
   a_walk_queues_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_walk_valid |-> !tail_valid_r || (tail_queue_r != queue_r))
+      o_walk_valid |-> (!tail_valid_r || (tail_queue_r != next_queue_r))
+                       && (!front_valid_r || (queue_r != next_queue_r)))
   else $error("aud_bat_walk: walk of a queue whose previous walk has not ended");
 
   a_drained_in_walk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_walk_drained |-> (tail_valid_r && !tail_drained_r)
-                         || ((state_r == W_BEATS) && !front_drained_r))
+                         || (front_valid_r && !front_drained_r)
+                         || (end_take && !front_valid_r))
   else $error("aud_bat_walk: walk drained outside a walk");
 
   a_beat_after_last :
@@ -799,13 +850,14 @@ module aud_bat_walk
   else $error("aud_bat_walk: walk beat after the last one");
 
   a_beat_in_walk :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wbeat_valid |-> state_r == W_BEATS)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wbeat_valid |-> front_valid_r || (state_r == W_WAIT))
   else $error("aud_bat_walk: walk beat outside a walk");
 
   a_done_in_walk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_walk_done |-> (tail_valid_r && tail_drained_r && !tail_done_r)
-                      || ((state_r == W_BEATS) && front_drained_r && !front_done_r))
+                      || (front_valid_r && front_drained_r && !front_done_r))
   else $error("aud_bat_walk: walk done outside a walk");
 
   // Every beat has had its decision taken when the buffer takes the end
@@ -817,7 +869,7 @@ module aud_bat_walk
 
   a_dec_only_in_walk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_dec_valid |-> (state_r == W_BEATS) || (tail_valid_r && !tail_drained_r))
+      o_dec_valid |-> front_valid_r || (tail_valid_r && !tail_drained_r))
   else $error("aud_bat_walk: decision outside a walk");
 
   a_flush_segments :
