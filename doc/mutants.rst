@@ -193,7 +193,7 @@ design document gives it, and kills it.
      - Outcome
      - Waiver
    * - 3
-     - ``aud_buf_walk.sv:358``
+     - ``aud_buf_walk.sv:393``
      - ``stuck_reset``
      - ``done_r         <= 1'b0;``
      - ``done_r         <= 1'b1;``
@@ -201,7 +201,7 @@ design document gives it, and kills it.
      - killed
      -
    * - 4
-     - ``aud_bat_walk.sv:139``
+     - ``aud_bat_walk.sv:168``
      - ``drop_term``
      - ``assign job_start   = ((state_r == W_IDLE) || end_take) && (src_request != '0);``
      - ``assign job_start   = ((state_r == W_IDLE) || end_take);``
@@ -329,7 +329,7 @@ design document gives it, and kills it.
      - killed
      -
    * - 28
-     - ``aud_bat_walk.sv:147``
+     - ``aud_bat_walk.sv:176``
      - ``swap_add_sub``
      - ``src_last_r <= 3'(N_SRC - 1);``
      - ``src_last_r <= 3'(N_SRC + 1);``
