@@ -193,7 +193,7 @@ design document gives it, and kills it.
      - Outcome
      - Waiver
    * - 3
-     - ``aud_buf_walk.sv:393``
+     - ``aud_buf_walk.sv:456``
      - ``stuck_reset``
      - ``done_r         <= 1'b0;``
      - ``done_r         <= 1'b1;``
@@ -249,7 +249,7 @@ design document gives it, and kills it.
      - killed
      -
    * - 16
-     - ``aud_bat_rx.sv:191``
+     - ``aud_bat_rx.sv:192``
      - ``swap_equality``
      - ``if (i_tlast && ((count_r + 1'b1) != {1'b0, header_r.beats})) begin``
      - ``if (i_tlast && ((count_r + 1'b1) == {1'b0, header_r.beats})) begin``

@@ -593,8 +593,9 @@ module aud_bat_walk
   logic        [RELN_W-1:0] tail_released_r;
 
   // The front passes its walk to the tail once its last beat has been
-  // decided, or once the buffer has taken the end of a walk without beats,
-  // and the tail is free
+  // decided, or once the buffer has taken the end of a walk without beats.
+  // The tail counts as free only from the cycle after its end is granted,
+  // which keeps the window grant off the job start path.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || end_take) begin
       last_seen_r <= 1'b0;
@@ -611,7 +612,7 @@ module aud_bat_walk
 
   assign front_over = last_done_r || front_drained_r || drained_front;
   assign close_take = o_end_valid && i_end_grant;
-  assign end_room   = !tail_valid_r || close_take;
+  assign end_room   = !tail_valid_r;
   assign tail_take  = front_valid_r && front_over && end_room;
   assign end_take   = (state_r == W_WAIT) && (!front_valid_r || tail_take);
 
@@ -860,12 +861,25 @@ module aud_bat_walk
                       || (front_valid_r && front_drained_r && !front_done_r))
   else $error("aud_bat_walk: walk done outside a walk");
 
-  // Every beat has had its decision taken when the buffer takes the end
+  // Every beat of a walk has had its decision taken when the buffer takes
+  // its end. The next walk's beats can be in the pipeline by then.
+  logic [31:0] tail_beats_r;
+
+  always_ff @(posedge i_clk) begin
+    if (tail_take) begin
+      tail_beats_r <= beats_in_r;
+    end
+  end
+
   a_one_decision_per_beat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_walk_drained |-> !s2_valid_r && !s3_valid_r && dec_empty
-                      && (beats_in_r == decs_out_r))
+      drained_front |-> !s2_valid_r && !s3_valid_r && dec_empty && (beats_in_r == decs_out_r))
   else $error("aud_bat_walk: walk done with %0d beats and %0d decisions", beats_in_r, decs_out_r);
+
+  a_tail_decisions :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      drained_tail |-> decs_out_r == tail_beats_r)
+  else $error("aud_bat_walk: walk done with %0d beats and %0d decisions", tail_beats_r, decs_out_r);
 
   a_dec_only_in_walk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

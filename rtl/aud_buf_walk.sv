@@ -84,7 +84,16 @@ module aud_buf_walk
   logic                    bank_r;
   logic                    back_bank_r;
   walk_req_t               walk_r;
+  walk_req_t               read_walk_r;
   walk_req_t               run_walk_r;
+  logic                    read_bank_r;
+  logic                    ahead_r;
+  logic                    frozen_r;
+  logic                    run_enter;
+  logic                    ahead_enter;
+  logic                    read_free;
+  logic                    read_flush;
+  logic [             1:0] free_pending_r;
   logic                    flush;
   logic      [COUNT_W-1:0] total_r;
   logic      [COUNT_W-1:0] streamed_r;
@@ -95,7 +104,8 @@ module aud_buf_walk
   logic      [BLOCK_W-1:0] link_to_r;
   logic                    done_r;
 
-  assign flush = (run_walk_r.mode == WALK_FLUSH);
+  assign flush      = (run_walk_r.mode == WALK_FLUSH);
+  assign read_flush = (read_walk_r.mode == WALK_FLUSH);
 
   // ==========================================================================
   // Reader
@@ -122,14 +132,24 @@ module aud_buf_walk
   logic                blk_again;
 
   // The queue-state read of the next walk is taken while the walk before it
-  // still runs, and its segments wait here until the reader is free
+  // still runs, and its segments wait here until the reader is free. The
+  // reader then streams the next walk while the decisions of the walk
+  // before are still being written.
   logic [BLOCK_W-1:0] head_r;
   logic [COUNT_W-1:0] first_count_r;
   logic [COUNT_W-1:0] split_r;
   xptr_t              second_r;
   logic [COUNT_W-1:0] second_count_r;
+  logic [BLOCK_W-1:0] read_head_r;
+  logic [COUNT_W-1:0] read_total_r;
+  logic               bank_clear;
 
-  assign start       = (start_r == S_HELD) && (state_r == W_IDLE);
+  // The new walk takes the list bank that the back's walk used, so it
+  // waits until that release has been read
+  assign bank_clear  = ((back_r == B_IDLE) && (free_pending_r == '0)) || (back_bank_r == read_bank_r);
+  assign start       = (start_r == S_HELD) && read_free && bank_clear;
+  assign run_enter   = (start && (state_r == W_IDLE)) || ahead_enter;
+  assign ahead_enter = (state_r == W_IDLE) && ahead_r;
   assign first.block = head_r;
   assign first.slot  = '0;
   assign first_count = first_count_r;
@@ -193,7 +213,7 @@ module aud_buf_walk
     case (beat_part)
       2'd0:    o_wbeat.seg = SEG_OUT_RETRY;
       2'd1:    o_wbeat.seg = SEG_RETRY;
-      default: o_wbeat.seg = flush ? SEG_NEW : SEG_OUT_NEW;
+      default: o_wbeat.seg = read_flush ? SEG_NEW : SEG_OUT_NEW;
     endcase
   end
 
@@ -207,12 +227,32 @@ module aud_buf_walk
   logic [ LIST_W-1:0] listed_r;
   logic [BLOCK_W-1:0] last_block_r;
   logic [BLOCK_W-1:0] last_link_r;
+  logic [ LIST_W-1:0] run_listed_r;
+  logic [BLOCK_W-1:0] run_last_block_r;
+  logic [BLOCK_W-1:0] run_last_link_r;
+  logic [ LIST_W-1:0] run_listed;
+  logic [BLOCK_W-1:0] run_last_block;
+  logic [BLOCK_W-1:0] run_last_link;
   logic               list_push;
   logic               list_rd;
   logic [ LIST_W-1:0] list_rd_index;
   logic [BLOCK_W-1:0] list_rd_data;
 
-  assign list_push = blk_valid && !flush && (listed_r == '0 || blk_block != last_block_r);
+  assign list_push = blk_valid && !read_flush && (listed_r == '0 || blk_block != last_block_r);
+
+  // The run stage reads the list as the reader left it, or a copy once the
+  // reader has moved on to the next walk
+  assign run_listed     = frozen_r ? run_listed_r : listed_r;
+  assign run_last_block = frozen_r ? run_last_block_r : last_block_r;
+  assign run_last_link  = frozen_r ? run_last_link_r : last_link_r;
+
+  always_ff @(posedge i_clk) begin
+    if (start) begin
+      run_listed_r     <= listed_r;
+      run_last_block_r <= last_block_r;
+      run_last_link_r  <= last_link_r;
+    end
+  end
 
   // Two banks, one for the walk being read and one for the walk whose
   // blocks are being released
@@ -225,7 +265,7 @@ module aud_buf_walk
       .i_rd_addr(list_rd_index),
       .o_rd_data(list_rd_data),
       .i_wr_en  (list_push),
-      .i_wr_addr({bank_r, listed_r[LIST_W-2:0]}),
+      .i_wr_addr({read_bank_r, listed_r[LIST_W-2:0]}),
       .i_wr_data(blk_block)
   );
 
@@ -259,15 +299,17 @@ module aud_buf_walk
   logic               dec_take;
   logic               prefetch;
   logic               free_issue;
+  logic [COUNT_W-1:0] run_streamed;
 
   // Keep is qualified with valid to hold ready known while the decision
   // data is undefined.
   assign cursor_room = (cursor_slot_r != PAST_BLOCK) || next_valid_r;
   assign write_keep = i_dec_valid && !flush && i_dec.keep;
-  assign o_dec_ready  = (state_r == W_RUN) && (decided_r < streamed_r)
+  assign run_streamed = frozen_r ? total_r : streamed_r;
+  assign o_dec_ready  = (state_r == W_RUN) && (decided_r < run_streamed)
                      && (!write_keep || (cursor_room && i_slot_ready));
   assign dec_take = i_dec_valid && o_dec_ready;
-  assign o_slot_valid = (state_r == W_RUN) && (decided_r < streamed_r) && write_keep && cursor_room;
+  assign o_slot_valid = (state_r == W_RUN) && (decided_r < run_streamed) && write_keep && cursor_room;
   assign o_slot_data = i_dec.slot;
   assign o_slot_ptr   = (cursor_slot_r != PAST_BLOCK)
                      ? {cursor_block_r, cursor_slot_r[SLOT_W-1:0]}
@@ -276,10 +318,10 @@ module aud_buf_walk
   // Next list entry, read ahead of the cursor crossing into it. The release
   // of the walk before takes the read port first.
   assign prefetch = (state_r == W_RUN) && !flush && !next_valid_r && (next_pending_r == '0)
-                 && (cursor_index_r + 1'b1 < listed_r) && !free_issue;
+                 && (cursor_index_r + 1'b1 < run_listed) && !free_issue;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || start) begin
+    if (!i_rst_n || run_enter) begin
       next_valid_r   <= 1'b0;
       next_pending_r <= '0;
     end else begin
@@ -297,7 +339,9 @@ module aud_buf_walk
     if (next_pending_r[1]) begin
       next_block_r <= list_rd_data;
     end
-    if (start) begin
+    if (ahead_enter) begin
+      cursor_block_r <= read_head_r;
+    end else if (run_enter) begin
       cursor_block_r <= head_r;
     end else if (dec_take && write_keep && cursor_slot_r == PAST_BLOCK) begin
       cursor_block_r <= next_block_r;
@@ -305,7 +349,7 @@ module aud_buf_walk
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || start) begin
+    if (!i_rst_n || run_enter) begin
       cursor_slot_r  <= '0;
       cursor_index_r <= '0;
       kept_r         <= '0;
@@ -324,11 +368,12 @@ module aud_buf_walk
   // Control
   // ==========================================================================
 
-  // A walk passes three stages. The start stage reads the queue state, the
-  // run stage streams the slots and writes the kept ones, and the back waits
-  // for the queue-state update, relinks and releases blocks.
+  // A walk passes four stages. The start stage reads the queue state, the
+  // reader streams the slots, the run stage writes the kept ones, and the
+  // back waits for the queue-state update, relinks and releases blocks. The
+  // reader and the run stage hold the same walk, except that the reader can
+  // run one walk ahead once it has streamed every slot of the run stage's.
   logic [LIST_W-1:0] free_index_r;
-  logic [       1:0] free_pending_r;
   logic              run_done;
   logic              free_none;
   logic              free_last;
@@ -337,18 +382,20 @@ module aud_buf_walk
   logic              handoff;
   logic              drained_r;
 
-  assign run_done   = (state_r == W_RUN) && (decided_r == total_r) && reader_idle;
+  assign run_done   = (state_r == W_RUN) && (decided_r == total_r) && (frozen_r || reader_idle);
+  assign read_free  = reader_idle && (streamed_r == read_total_r) && !ahead_r;
   assign free_issue = (back_r == B_FREE) && (free_index_r < free_to_r);
   assign free_none  = (i_wend_rsp.free_from >= i_wend_rsp.free_to);
   assign free_last  = (back_r == B_FREE) && (!free_issue || (free_index_r + 1'b1 == free_to_r));
   assign back_room  = (back_r == B_IDLE);
   assign handoff    = o_wend_valid && i_wend_ready;
 
-  // A flush releases its blocks while it runs, on the port the back uses,
-  // so it is taken only once the run stage and the back are idle.
+  // A flush releases its blocks while it is read, on the port the back
+  // uses, so it is taken only once the reader, the run stage and the back
+  // are idle.
   assign walk_open  = (start_r == S_IDLE)
                    && ((i_walk.mode != WALK_FLUSH)
-                       || ((state_r == W_IDLE) && back_room && (free_pending_r == '0)));
+                       || ((state_r == W_IDLE) && !ahead_r && back_room && (free_pending_r == '0)));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -373,7 +420,7 @@ module aud_buf_walk
       state_r <= W_IDLE;
     end else begin
       case (state_r)
-        W_IDLE:  if (start) state_r <= W_RUN;
+        W_IDLE:  if (run_enter) state_r <= W_RUN;
         W_RUN: begin
           if (run_done) begin
             state_r <= handoff ? W_IDLE : W_END;
@@ -387,7 +434,23 @@ module aud_buf_walk
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      ahead_r  <= 1'b0;
+      frozen_r <= 1'b0;
+    end else begin
+      if (start && (state_r != W_IDLE)) begin
+        ahead_r  <= 1'b1;
+        frozen_r <= 1'b1;
+      end else if (run_enter) begin
+        ahead_r  <= 1'b0;
+        frozen_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
       back_r         <= B_IDLE;
+      read_bank_r    <= 1'b0;
       bank_r         <= 1'b0;
       back_bank_r    <= 1'b0;
       done_r         <= 1'b0;
@@ -397,8 +460,15 @@ module aud_buf_walk
       done_r         <= 1'b0;
       drained_r      <= handoff;
       free_pending_r <= {free_pending_r[0], free_issue};
+      if (start) begin
+        read_bank_r <= !read_bank_r;
+      end
+      if (ahead_enter) begin
+        bank_r <= read_bank_r;
+      end else if (run_enter) begin
+        bank_r <= !read_bank_r;
+      end
       if (handoff) begin
-        bank_r      <= !bank_r;
         back_bank_r <= bank_r;
       end
       case (back_r)
@@ -430,26 +500,40 @@ module aud_buf_walk
       walk_r <= i_walk;
     end
     if (start) begin
+      read_walk_r <= walk_r;
+      read_head_r <= head_r;
+    end
+    if (ahead_enter) begin
+      run_walk_r <= read_walk_r;
+    end else if (run_enter) begin
       run_walk_r <= walk_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      total_r    <= '0;
-      streamed_r <= '0;
-      decided_r  <= '0;
+      read_total_r <= '0;
+      streamed_r   <= '0;
     end else if (start) begin
-      total_r    <= first_count + second_count;
-      streamed_r <= '0;
-      decided_r  <= '0;
-    end else begin
-      if (o_wbeat_valid && i_wbeat_ready) begin
-        streamed_r <= streamed_r + 1'b1;
-      end
-      if (dec_take) begin
-        decided_r <= decided_r + 1'b1;
-      end
+      read_total_r <= first_count + second_count;
+      streamed_r   <= '0;
+    end else if (o_wbeat_valid && i_wbeat_ready) begin
+      streamed_r <= streamed_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      total_r   <= '0;
+      decided_r <= '0;
+    end else if (ahead_enter) begin
+      total_r   <= read_total_r;
+      decided_r <= '0;
+    end else if (run_enter) begin
+      total_r   <= first_count + second_count;
+      decided_r <= '0;
+    end else if (dec_take) begin
+      decided_r <= decided_r + 1'b1;
     end
   end
 
@@ -488,9 +572,9 @@ module aud_buf_walk
   assign o_wend.cursor_block = cursor_block_r;
   assign o_wend.cursor_slot = cursor_slot_r;
   assign o_wend.cursor_index = cursor_index_r;
-  assign o_wend.listed = listed_r;
-  assign o_wend.last_block = last_block_r;
-  assign o_wend.last_link = last_link_r;
+  assign o_wend.listed = run_listed;
+  assign o_wend.last_block = run_last_block;
+  assign o_wend.last_link = run_last_link;
   assign o_wend.first_kept = first_kept_r;
 
   assign o_link_valid = (back_r == B_LINK);
@@ -502,7 +586,7 @@ module aud_buf_walk
   assign list_rd_index = free_issue ? {back_bank_r, free_index_r[LIST_W-2:0]}
                                     : {bank_r, cursor_index_r[LIST_W-2:0] + 1'b1};
 
-  assign o_free_valid = free_pending_r[1] || (blk_valid && flush && !blk_again);
+  assign o_free_valid = free_pending_r[1] || (blk_valid && read_flush && !blk_again);
   assign o_free_block = free_pending_r[1] ? list_rd_data : blk_block;
 
 `ifndef SYNTHESIS
@@ -530,10 +614,10 @@ module aud_buf_walk
       list_push |-> listed_r < LIST_W'(LIST_DEPTH));
   a_list_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      list_push && listed_r == '0 |-> blk_block == cursor_block_r);
+      list_push && listed_r == '0 |-> blk_block == read_head_r);
   a_free_ports :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(free_pending_r[1] && blk_valid && flush));
+      !(free_pending_r[1] && blk_valid && read_flush));
   // No list write meets a release read of the same bank in the RAM pipeline
   logic [1:0] free_bank_r;
 
@@ -543,11 +627,15 @@ module aud_buf_walk
 
   a_banks_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      back_r != B_IDLE |-> bank_r != back_bank_r);
+      (back_r != B_IDLE) && (state_r != W_IDLE) |-> bank_r != back_bank_r);
   a_list_write_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      list_push |-> (!free_pending_r[0] || free_bank_r[0] != bank_r)
-                    && (!free_pending_r[1] || free_bank_r[1] != bank_r));
+      list_push |-> (!free_issue || back_bank_r != read_bank_r)
+                    && (!free_pending_r[0] || free_bank_r[0] != read_bank_r)
+                    && (!free_pending_r[1] || free_bank_r[1] != read_bank_r));
+  a_prefetch_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      list_push && frozen_r |-> read_bank_r != bank_r);
   a_flush_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r != W_IDLE && flush |-> back_r == B_IDLE);
@@ -564,8 +652,12 @@ module aud_buf_walk
   a_walk_queues_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       start && (back_r == B_WAIT || back_r == B_LINK) |-> walk_r.queue != back_queue_r);
+  a_run_queues_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      start && (state_r != W_IDLE) |-> walk_r.queue != run_walk_r.queue);
   a_dec_in_walk :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dec_valid |-> state_r == W_RUN);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_dec_valid |-> (state_r != W_IDLE) || ahead_r);
   a_kept_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) kept_r <= decided_r);
 `endif
