@@ -457,8 +457,9 @@ module aud_buf_qstate
       // frames clears it.
       QOP_COMMIT: begin
         // Data enqueued during the sweep's read sits behind what it read, at or
-        // after the open's time unit
-        if (s2_op_r.commit.floor_valid) begin
+        // after the open's time unit. A queue emptied before the commit keeps
+        // no floor, as an enqueue into an empty queue clears it anyway.
+        if (s2_op_r.commit.floor_valid && cur.chain) begin
           nxt.floor_valid = 1'b1;
           nxt.floor_none  = s2_op_r.commit.floor_none && !cur.enq_open;
           nxt.floor_ts    = s2_op_r.commit.floor_ts;
