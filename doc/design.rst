@@ -294,7 +294,8 @@ below which every data frame is marked. A queue with a lossless head is opened
 when frames lie behind that head, the head or the send-pointer frame is older
 than ``LIFETIME``, and the floor is missing or older than ``LIFETIME`` too.
 Every sweep commit sets the floor to the time stamp of the first data frame it
-keeps that is not overdue. Retries are in admission order ahead of the new
+keeps that is not overdue, except on a queue emptied since its open, which
+stays empty. Retries are in admission order ahead of the new
 frames, so no data frame kept behind that one is older. When there is none, the
 floor is marked empty and the next data frame enqueued sets it, or it takes the
 time unit of the open when data was enqueued during the read. A lane's commit
