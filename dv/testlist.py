@@ -157,8 +157,8 @@ TESTS += [
              plusargs=("+target=throughput",)),
     top_test("top_target_throughput_eager", "test_top_targets", seed=56, timeout=1800,
              plusargs=("+target=throughput_eager",),
-             known_issue="114.1 M/s admitted and 118.3 M/s completed: one completion walk at a "
-                         "time does not keep up with radios that ask whenever they may",
+             known_issue="87.0 M/s admitted and 209.2 M/s completed: the queue-state pipeline "
+                         "grants every cycle, half to the sweep's peeks, and enqueues get too few",
              known_failure=r"^required 0\.25 per cycle less 4: "),
     top_test("top_target_batch", "test_top_targets", seed=52, timeout=900,
              plusargs=("+target=batch",)),
@@ -243,8 +243,8 @@ TESTS += [
 
 DEFECT_ISSUES = {
     "eager_completions": dict(
-        known_issue="503 of 593 completions taken in 12,000 cycles, the longest after 2,174 "
-                    "cycles: one completion walk at a time falls behind three radios",
+        known_issue="658 of 659 completions taken in 12,000 cycles, the longest after 450 "
+                    "cycles: the one left was offered 84 cycles before the window closed",
         known_failure=r"^\d+ of \d+ completions not taken within 500 cycles of being offered"),
 }
 
