@@ -193,7 +193,7 @@ design document gives it, and kills it.
      - Outcome
      - Waiver
    * - 3
-     - ``aud_buf_walk.sv:314``
+     - ``aud_buf_walk.sv:456``
      - ``stuck_reset``
      - ``done_r         <= 1'b0;``
      - ``done_r         <= 1'b1;``
@@ -201,7 +201,7 @@ design document gives it, and kills it.
      - killed
      -
    * - 4
-     - ``aud_bat_walk.sv:121``
+     - ``aud_bat_walk.sv:168``
      - ``drop_term``
      - ``assign job_start   = ((state_r == W_IDLE) || end_take) && (src_request != '0);``
      - ``assign job_start   = ((state_r == W_IDLE) || end_take);``
@@ -249,7 +249,7 @@ design document gives it, and kills it.
      - killed
      -
    * - 16
-     - ``aud_bat_rx.sv:191``
+     - ``aud_bat_rx.sv:192``
      - ``swap_equality``
      - ``if (i_tlast && ((count_r + 1'b1) != {1'b0, header_r.beats})) begin``
      - ``if (i_tlast && ((count_r + 1'b1) == {1'b0, header_r.beats})) begin``
@@ -273,7 +273,7 @@ design document gives it, and kills it.
      - killed
      -
    * - 20
-     - ``aud_buf_qstate.sv:478``
+     - ``aud_buf_qstate.sv:479``
      - ``swap_add_sub``
      - ``nxt.send.slot  = {1'b0, cm_last_new[SLOT_W-1:0]} + 1'b1;``
      - ``nxt.send.slot  = {1'b0, cm_last_new[SLOT_W-1:0]} - 1'b1;``
@@ -329,7 +329,7 @@ design document gives it, and kills it.
      - killed
      -
    * - 28
-     - ``aud_bat_walk.sv:129``
+     - ``aud_bat_walk.sv:176``
      - ``swap_add_sub``
      - ``src_last_r <= 3'(N_SRC - 1);``
      - ``src_last_r <= 3'(N_SRC + 1);``
