@@ -569,10 +569,13 @@ Entry                             Sections    Checks and expected values
                                               200 bytes kept on TIDs 0 and 3; three radios ask
                                               back to back for 12,000 cycles and return each
                                               completion 0 to 40 cycles after the batch: each
-                                              completion taken within 500 cycles of being
-                                              offered (a batch of at most 6 MPDUs takes well
-                                              under 100 cycles of the completion path, three
-                                              radios' completions queued ahead of it about 300)
+                                              completion offered in the window taken within
+                                              500 cycles of being offered, judged 500 cycles
+                                              after the window (a batch of at most 6 MPDUs
+                                              takes well under 100 cycles of the completion
+                                              path, three radios' completions queued ahead of
+                                              it about 300), then the radios run again for the
+                                              drain
 ``top_defect_bar_deferred``       6.4         ``RETRY_LIMIT`` 1 on AC 1, three stations of radio 0
                                               each with one frame reaching the limit (no bitmap
                                               beats) while ``i_bar_ready[0]`` is low; then high

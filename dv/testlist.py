@@ -243,16 +243,9 @@ TESTS += [
 # Defects of the 1.0 RTL, one entry per case (doc/testplan.rst, "Defect cases")
 # ============================================================================
 
-DEFECT_ISSUES = {
-    "eager_completions": dict(
-        known_issue="658 of 659 completions taken in 12,000 cycles, the longest after 450 "
-                    "cycles: the one left was offered 84 cycles before the window closed",
-        known_failure=r"^\d+ of \d+ completions not taken within 500 cycles of being offered"),
-}
-
 TESTS += [
     top_test(f"top_defect_{group}", "test_top_defects", seed=400 + index, timeout=timeout,
-             plusargs=(f"+defect={group}",), **DEFECT_ISSUES.get(group, {}))
+             plusargs=(f"+defect={group}",))
     for index, (group, timeout) in enumerate((
         ("lossless_mgmt", 600), ("lossless_eapol", 600), ("lossless_tick480", 1800),
         ("full_data", 1800), ("full_invalid", 1800), ("eager_completions", 900),

@@ -356,6 +356,9 @@ async def eager_completions(dut):
         radio.running = False
     batches = sum(1 for radio in env.radios for batch in radio.batches
                   if batch.beat_cycles[0] >= start)
+
+    # A completion offered near the end of the window gets its full bound
+    await env.cycles(COMPLETION_MAX)
     waits = times.waits(start, end)
     taken = [row for row in waits if row[2] is not None]
     slow = [row for row in waits if row[2] is None or row[2] > COMPLETION_MAX]
@@ -375,6 +378,10 @@ async def eager_completions(dut):
         f" cycles, longest wait {longest}; first (radio, index, wait, offered):" \
         f" {slow[:4]})"
     times.stop()
+
+    # The radios stopped asking at the window's end, and the drain needs them
+    for radio in env.radios:
+        radio.start()
     await env.drain(limit=400000)
     await env.check_quiescent()
 

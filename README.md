@@ -253,13 +253,6 @@ pattern.
   The aging sweep's peeks take half of the grants, and enqueues, lane opens
   and commits and the walk starts and ends share the rest, so the ingress
   port takes 0.18 descriptors per cycle of the 0.25 offered.
-- With 16 stations per radio, six frames kept queued and three radios that
-  ask whenever they may, 658 of 659 completions are taken within 12,000
-  cycles, the longest after 450 cycles against 500
-  (`top_defect_eager_completions`). The one left was offered 84 cycles
-  before the window closed and was still waiting then, and the test counts a
-  completion not taken inside the window as late. Both figures come from
-  `make test`.
 - A station delete holds the completion walks of every radio until its last
   `FLUSHED` record has been queued for the egress port. Under egress backpressure a
   delete in soak seed 1 took 111,000 cycles, and completions of radio 1 were
