@@ -97,7 +97,8 @@ this release and what was not.
 | Target | Check | Time on the shared 8-core machine |
 | --- | --- | --- |
 | `make synth` | Full-size synthesis of both tops at the slow corner with a layout estimate | about 17 minutes for Aoudad-TM, 8 for Aoudad-RX |
-| `make pnr` | Synthesis, layout and equivalence of each unit at 64 stations and 1,024 blocks | about 65 minutes |
+| `make budgets` | Port delays of each unit from the timing of the whole block at the layout size, written to `syn/ports/` | about 40 minutes |
+| `make pnr` | Synthesis, layout, equivalence and the platform's DRC deck for each unit at 64 stations and 1,024 blocks, with the port delays of `make budgets` | about 65 minutes, plus the DRC deck (22 minutes for `aud_csr`, not yet timed for the larger units) |
 | `make gate` | Netlist from unknown values at the layout size, and `top_smoke` on the full-size netlist | 50 to 75 minutes, plus synthesis |
 | `make soak` | Four long stress seeds, about 150,000 descriptors each | about 25 minutes per seed |
 | `make model` | The five protocol models, three of Aoudad-TM and two of Aoudad-RX | about 7 minutes |
@@ -108,11 +109,12 @@ The last release is version 1.0 (`VERSION` reads 0x0001_0000). This tree
 carries RTL changes made after it (admission with no free block, the aging
 sweep at lossless heads, BlockAckReq requests that wait for room, the
 register port in reset and the completion path), which have not been laid
-out. A release is cut from a commit on which `.ci/run` and the five release
-checks above pass:
+out. A release is cut from a commit on which `.ci/run` and the release checks
+above pass, `make budgets` first and its port delays committed:
 
 ```
 .ci/run
+make budgets
 make synth pnr gate soak model
 ```
 
