@@ -22,6 +22,9 @@ tests of Aoudad-RX, each lasting 2 to 17 minutes on the event simulator. They
 were chosen from the coverage files of the list's tests on one commit: taken
 longest first, a test was left out only when the tests still in the list
 reached every line, branch and cover point that the whole list reached.
+``top_target_throughput_eager`` and ``top_defect_lossless_tick480`` were
+added to the list later without that comparison, because each takes several
+minutes; the run without them still meets the gate.
 Together they take more than half of the list's simulation time. ``make
 test`` runs them as usual, and ``make coverage COVERAGE_ALL=1`` runs the
 whole list on Verilator. The wall-clock time-outs of the list were

@@ -141,7 +141,7 @@ target clock.
 | Batch airtime error, codes 200 to 65,535 at the top level | 0.05% | 0.0183% | `make test` (`top_target_airtime`) |
 | Lane rate with three lanes, a completion walk and enqueue in the buffer | 0.8 per cycle | 1.0 per cycle | `make test` (`buf_unit`) |
 | First MPDU in the builder's unit test, no failed open and one | 40 cycles | 20 and 33 cycles | `make test` (`agg_unit`) |
-| Line and branch coverage of the RTL, the tests of `make coverage` on Verilator | 90% each, every cover point hit | 99.6% of lines, 99.2% of branches, all 36 cover points hit | `make coverage` |
+| Line and branch coverage of the RTL, the tests of `make coverage` on Verilator | 90% each, every cover point hit | 99.5% of lines, 99.1% of branches, all 36 cover points hit | `make coverage` |
 | Proofs at 4 stations and 16 blocks | | 4 jobs by k-induction, 1 bounded to depth 14, all pass | `make formal` |
 | Protocol models | no error | three models explored in full, no error (ring-update model: 558,904 states) | `make model` |
 | Clock at the slow corner, full size, synthesis with a layout estimate, reset timed | 480 MHz | met, +4 ps at 2,083 ps | `make synth` |
@@ -269,12 +269,6 @@ pattern.
   per second, so the target takes 50 to 75 minutes. The RTL assertions and
   cover points do not exist in a netlist, so a fault inside the block is seen
   there only where it reaches a port (`syn/README.rst`, section 5).
-- The continuous integration script took 41 minutes on the shared 8-core
-  machine with both blocks and other simulations and proofs beside it, over the
-  half-hour aim but within the hour. The coverage run leaves out 19 long
-  tests whose lines, branches and cover points the other tests reach
-  (`doc/coverage.rst`), and the proof of the scheduler (`atf`) and the
-  longest scheduler tests set the time.
 - The 1R1W arrays are tiled from 128 x 64 register files (1,048 macros at
   full size). The scheduler's next and previous station RAMs use 10 of 64
   bits, so a two-port SRAM or packed links would cut this area. The forced
@@ -405,7 +399,7 @@ test and their reasons are in `doc/rx_testplan.rst`, section 3.
 | Gap skipped after its reorder timeout, up to 175 sessions holding frames | within one tick plus one sweep pass | 11 to 675 cycles after the timeout, at most 88% of the bound | `make test` (`rx_target_timeout`) |
 | Chained gaps of 20 sessions, each skipped within `REO_TIMEOUT + 1` ticks plus 4H + 64 cycles of its first frame's handshake | every gap | every gap, at least 40 cycles inside its bound | `make test` (`rx_timeout_chain`, `_seed2`, `_seed3`) |
 | Protocol models | no error | session model 293,724 states, pipeline model 1,822,423 states, no error | `make model` |
-| Line and branch coverage of the receive RTL, its tests on Verilator | 90% each, every cover point hit | 99.7% of lines, 99.6% of branches, all 34 cover points hit | `make coverage` |
+| Line and branch coverage of the receive RTL, its tests on Verilator | 90% each, every cover point hit | 99.9% of lines, 99.4% of branches, all 34 cover points hit | `make coverage` |
 | Clock at the slow corner, full size, synthesis with a layout estimate, reset timed | 480 MHz | met, +7 ps at 2,083 ps | `make synth` |
 | Cells, registers, area, full size | | 372,728 cells, 85,091 registers, 1,199,774 um^2 | `make synth` |
 | RAM macros, full size | | 4,136 register files (128 x 64), 2 (64 x 64), 16 SRAM (256 x 32) | `make synth` |
