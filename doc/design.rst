@@ -115,86 +115,38 @@ with one link write. A queue left with no retry and no unsent frame is reset to
 empty and its blocks freed. A walk of zero slots is allowed. ``o_walk_done``
 pulses once the resulting queue state is visible to later operations.
 
-Walks are pipelined, so the next walk's queue-state read and slot reads
-overlap the end of the walk before it. The stages of the two units are listed
-below. Each stage holds one walk, and walks leave every stage in the order
-they were requested.
-
-.. list-table:: Walk stages
-   :header-rows: 1
-   :widths: 16 16 68
-
-   * - Unit
-     - Stage
-     - Work
-   * - aud_bat
-     - Request
-     - Takes the next job and sends its walk request
-   * - aud_bat
-     - Front
-     - Takes the beats and decides them. The walk passes to the tail once its
-       last beat is decided, or once the buffer has drained a walk without
-       beats, and the request stage's walk becomes the front
-   * - aud_bat
-     - Tail
-     - Waits for ``o_walk_done`` and offers the walk end to the window state.
-       It is free again from the cycle after its end is granted
-   * - aud_buf
-     - Start
-     - Reads the queue state of a requested walk and holds its segments
-   * - aud_buf
-     - Reader
-     - Streams the slots and lists the blocks read. It takes the next walk
-       once it has streamed every slot of the walk before
-   * - aud_buf
-     - Run
-     - Takes the decisions and writes the kept slots, then offers the walk
-       end. ``o_walk_drained`` pulses in the cycle after the end is taken
-   * - aud_buf
-     - Back
-     - Waits for the queue-state update, relinks, releases blocks and pulses
-       ``o_walk_done``
-
-A queue is never in two walks at once. A job of a queue exists only after
-the end of the queue's previous walk has cleared busy, because a queue has
-one batch in flight (section 5.1 of the specification), and both units
-assert it. Walks of other queues touch other blocks, so only the block list
-and the bitmap banks are shared between stages.
-
-The block list has two banks, one for the walk being read and one for the
-walk whose blocks the back releases. The next walk is read into the bank of
-the back's walk, so it starts only once that release has been read. The run
-stage reads the list as the reader left it, or a copy once the reader has
-moved on. A flush releases blocks while it is read, on the port the back
-uses, so it is taken only when the reader, the run stage and the back are
-idle.
-
-Each radio's receiver in ``aud_bat`` holds two bitmap banks, used in turn,
-and each walk names the bank it reads, because the radio's next job can be
-taken while the front still reads the other bank. A completion is parsed,
-checked and matched while the walk of the radio's previous completion still
-holds the other bank, which is freed when that walk is done.
+Each radio's receiver in ``aud_bat`` holds two bitmap banks, used in turn. A
+completion is parsed, checked and matched against its batch record while the
+walk of the radio's previous completion still reads the other bank. The walk
+end is offered to the window state in the cycle of ``o_walk_done``, and the
+next job is taken in the cycle its end is granted. The buffer offers the
+queue-state read of a walk in the cycle the request arrives and the end in
+the cycle the last decision is taken, and it returns to idle at once when the
+end frees no block. Otherwise it issues one list read per freed block and
+takes the next walk with the last of them, whose block leaves two cycles
+later, while the next walk's queue-state read is under way. A walk must
+still end before the next one starts, so the busy flag of a queue is
+cleared only after its walk end is visible.
 
 The correction and the airtime count of a walk wait in queues of four
 entries in ``aud_bat_walk``, and a walk end waits only while one of them is
-full. The scheduler issues a waiting correction within 12 cycles (section
-5.2), so the queues fill only when walk ends come faster for some time, as
-with one-MPDU completions on three radios, or when the scheduler is held for
-other reasons, such as a full TIM or post queue.
+full. One walk takes at least 16 cycles and the scheduler issues a waiting
+correction within 12 (section 5.2), so the queues fill only when the
+scheduler is held for other reasons, such as a full TIM or post queue.
 
-A walk of six MPDUs streams its slots in about 10 cycles, and the next walk
-follows when the reader is free and its queue-state read has been granted.
-The walk start and end take their turns with the enqueue, open and commit
-ports of the queue-state pipeline, so under full load each can wait up to ten
-cycles for its grant. The cycles per completion measured by
-``top_completion_rate`` are given in the table below.
+The table below gives the cycles of one walk of an acknowledged one-MPDU
+batch, with the next completion already matched. The receive, check and
+match of a completion (7 cycles) overlap the previous walk.
 
-==================================================  ======
-Case                                                Cycles
-==================================================  ======
-One-MPDU batches returned at once, one radio        12.9
-One-MPDU batches returned at once, three radios     7.0
-==================================================  ======
+==========================================  ======
+Step                                        Cycles
+==========================================  ======
+Walk request to the buffer                  2
+Queue-state read (walk start)               3
+Slot read, decision and compaction          8
+Queue-state update (walk end)               3
+Total, completion to completion             16
+==========================================  ======
 
 2.5 Queue events and busy
 -------------------------
@@ -294,8 +246,7 @@ below which every data frame is marked. A queue with a lossless head is opened
 when frames lie behind that head, the head or the send-pointer frame is older
 than ``LIFETIME``, and the floor is missing or older than ``LIFETIME`` too.
 Every sweep commit sets the floor to the time stamp of the first data frame it
-keeps that is not overdue, except on a queue emptied since its open, which
-stays empty. Retries are in admission order ahead of the new
+keeps that is not overdue. Retries are in admission order ahead of the new
 frames, so no data frame kept behind that one is older. When there is none, the
 floor is marked empty and the next data frame enqueued sets it, or it takes the
 time unit of the open when data was enqueued during the read. A lane's commit

@@ -193,7 +193,7 @@ design document gives it, and kills it.
      - Outcome
      - Waiver
    * - 3
-     - ``aud_buf_walk.sv:456``
+     - ``aud_buf_walk.sv:314``
      - ``stuck_reset``
      - ``done_r         <= 1'b0;``
      - ``done_r         <= 1'b1;``
@@ -201,7 +201,7 @@ design document gives it, and kills it.
      - killed
      -
    * - 4
-     - ``aud_bat_walk.sv:168``
+     - ``aud_bat_walk.sv:121``
      - ``drop_term``
      - ``assign job_start   = ((state_r == W_IDLE) || end_take) && (src_request != '0);``
      - ``assign job_start   = ((state_r == W_IDLE) || end_take);``
@@ -249,7 +249,7 @@ design document gives it, and kills it.
      - killed
      -
    * - 16
-     - ``aud_bat_rx.sv:192``
+     - ``aud_bat_rx.sv:191``
      - ``swap_equality``
      - ``if (i_tlast && ((count_r + 1'b1) != {1'b0, header_r.beats})) begin``
      - ``if (i_tlast && ((count_r + 1'b1) == {1'b0, header_r.beats})) begin``
@@ -329,7 +329,7 @@ design document gives it, and kills it.
      - killed
      -
    * - 28
-     - ``aud_bat_walk.sv:176``
+     - ``aud_bat_walk.sv:129``
      - ``swap_add_sub``
      - ``src_last_r <= 3'(N_SRC - 1);``
      - ``src_last_r <= 3'(N_SRC + 1);``

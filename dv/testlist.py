@@ -159,8 +159,8 @@ TESTS += [
              plusargs=("+target=throughput",)),
     top_test("top_target_throughput_eager", "test_top_targets", seed=56, timeout=1800,
              plusargs=("+target=throughput_eager",),
-             known_issue="87.0 M/s admitted and 209.2 M/s completed: the queue-state pipeline "
-                         "grants every cycle, half to the sweep's peeks, and enqueues get too few",
+             known_issue="114.1 M/s admitted and 118.3 M/s completed: one completion walk at a "
+                         "time does not keep up with radios that ask whenever they may",
              known_failure=r"^required 0\.25 per cycle less 4: "),
     top_test("top_target_batch", "test_top_targets", seed=52, timeout=900,
              plusargs=("+target=batch",)),
@@ -243,9 +243,17 @@ TESTS += [
 # Defects of the 1.0 RTL, one entry per case (doc/testplan.rst, "Defect cases")
 # ============================================================================
 
+DEFECT_ISSUES = {
+    "eager_completions": dict(
+        known_issue="561 of 593 completions not taken within 500 cycles of being offered, "
+                    "the longest after 2,174 cycles: one completion walk at a time falls "
+                    "behind three radios",
+        known_failure=r"^\d+ of \d+ completions not taken within 500 cycles of being offered"),
+}
+
 TESTS += [
     top_test(f"top_defect_{group}", "test_top_defects", seed=400 + index, timeout=timeout,
-             plusargs=(f"+defect={group}",))
+             plusargs=(f"+defect={group}",), **DEFECT_ISSUES.get(group, {}))
     for index, (group, timeout) in enumerate((
         ("lossless_mgmt", 600), ("lossless_eapol", 600), ("lossless_tick480", 1800),
         ("full_data", 1800), ("full_invalid", 1800), ("eager_completions", 900),

@@ -44,7 +44,6 @@ module aud_bat
     output logic       o_dec_valid,
     input  logic       i_dec_ready,
     output walk_dec_t  o_dec,
-    input  logic       i_walk_drained,
     input  logic       i_walk_done,
 
     // Occupancy and releases from admission
@@ -120,7 +119,6 @@ module aud_bat
   rx_job_t     [N_RADIO-1:0]            job;
   logic        [N_RADIO-1:0]            job_free;
   logic        [ WORD_W-1:0]            bitmap_word;
-  logic                                 bitmap_bank;
   logic        [N_RADIO-1:0][     63:0] bitmap_data;
 
   logic                                 rel_valid;
@@ -206,7 +204,6 @@ module aud_bat
         .o_job          (job[r]),
         .i_job_free     (job_free[r]),
         .i_bitmap_word  (bitmap_word),
-        .i_bitmap_bank  (bitmap_bank),
         .o_bitmap_data  (bitmap_data[r]),
         .o_proto_err    (o_evt_proto_err[r])
     );
@@ -225,7 +222,6 @@ module aud_bat
       .i_rx_job      (job),
       .o_rx_free     (job_free),
       .o_bitmap_word (bitmap_word),
-      .o_bitmap_bank (bitmap_bank),
       .i_bitmap_data (bitmap_data),
       .i_local_valid (local_valid),
       .o_local_pop   (local_pop),
@@ -243,7 +239,6 @@ module aud_bat
       .o_dec_valid   (o_dec_valid),
       .i_dec_ready   (i_dec_ready),
       .o_dec         (o_dec),
-      .i_walk_drained(i_walk_drained),
       .i_walk_done   (i_walk_done),
       .o_rel_valid   (rel_valid),
       .i_rel_ready   (rel_ready),

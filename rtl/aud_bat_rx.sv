@@ -36,7 +36,6 @@ module aud_bat_rx
     output rx_job_t              o_job,
     input  logic                 i_job_free,
     input  logic    [WORD_W-1:0] i_bitmap_word,
-    input  logic                 i_bitmap_bank,
     output logic    [      63:0] o_bitmap_data,
 
     output logic o_proto_err
@@ -225,9 +224,7 @@ module aud_bat_rx
     end
   end
 
-  // The walk names its bank, because it can be reading one bank while the
-  // next job has been taken from the other
-  assign o_bitmap_data = bitmap_r[{i_bitmap_bank, i_bitmap_word}];
+  assign o_bitmap_data = bitmap_r[{walk_bank_r, i_bitmap_word}];
 
   // ==========================================================================
   // Lookup and job

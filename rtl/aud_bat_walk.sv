@@ -16,7 +16,6 @@ module aud_bat_walk
     input  rx_job_t    [N_RADIO-1:0]       i_rx_job,
     output logic       [N_RADIO-1:0]       o_rx_free,
     output logic       [ WORD_W-1:0]       o_bitmap_word,
-    output logic                           o_bitmap_bank,
     input  logic       [N_RADIO-1:0][63:0] i_bitmap_data,
     input  logic                           i_local_valid,
     output logic                           o_local_pop,
@@ -36,7 +35,6 @@ module aud_bat_walk
     output logic       o_dec_valid,
     input  logic       i_dec_ready,
     output walk_dec_t  o_dec,
-    input  logic       i_walk_drained,
     input  logic       i_walk_done,
 
     // Releases
@@ -73,55 +71,25 @@ module aud_bat_walk
   typedef enum logic [1:0] {
     W_IDLE,
     W_REQUEST,
-    W_WAIT
+    W_BEATS,
+    W_END
   } walk_state_e;
 
   // ==========================================================================
   // Job selection
   // ==========================================================================
 
-  // A walk passes three stages. The request stage takes a job and has the
-  // buffer read its queue state, the front streams and decides, and the
-  // tail waits for the walk to be done and sends the window end. The
-  // request stage ends when the front takes its walk, once the front's last
-  // beat is decided.
   walk_state_e                state_r;
   logic        [   N_SRC-1:0] src_request;
   logic        [         7:0] src_pick;
   logic        [         2:0] src_last_r;
   logic                       job_start;
+  logic                       walk_over;
   logic                       end_take;
-  logic                       tail_take;
-  logic                       close_take;
-  logic                       front_valid_r;
-  logic                       last_seen_r;
-  logic                       last_done_r;
-  logic                       front_over;
   job_kind_e                  kind_r;
   logic        [ RADIO_W-1:0] radio_r;
   logic        [ RADIO_W-1:0] pick_radio;
   logic        [ N_RADIO-1:0] rx_free;
-  logic                       tail_valid_r;
-  logic                       tail_drained_r;
-  logic                       tail_done_r;
-  logic                       front_drained_r;
-  logic                       front_done_r;
-  logic                       drained_tail;
-  logic                       drained_front;
-  logic                       done_tail;
-  logic                       done_front;
-  job_kind_e                  done_kind;
-  logic        [ RADIO_W-1:0] done_radio;
-  job_kind_e                  tail_kind_r;
-  logic        [ RADIO_W-1:0] tail_radio_r;
-
-  // Walks drain and are done in the order they were requested
-  assign drained_tail  = i_walk_drained && tail_valid_r && !tail_drained_r;
-  assign drained_front = i_walk_drained && !drained_tail;
-  assign done_tail  = i_walk_done && tail_valid_r && !tail_done_r;
-  assign done_front = i_walk_done && !done_tail;
-  assign done_kind  = done_tail ? tail_kind_r : kind_r;
-  assign done_radio = done_tail ? tail_radio_r : radio_r;
 
   always_comb begin
     pick_radio = '0;
@@ -132,37 +100,22 @@ module aud_bat_walk
       end
     end
     for (int r = 0; r < N_RADIO; r++) begin
-      rx_free[r] = i_walk_done && (done_kind == JOB_RADIO) && (done_radio == RADIO_W'(r));
+      rx_free[r] = (state_r == W_BEATS) && i_walk_done && (kind_r == JOB_RADIO)
+                 && (radio_r == RADIO_W'(r));
     end
   end
   queue_t                     queue_r;
   logic        [   EXP_W-1:0] expired_r;
+  logic        [    SN_W-1:0] first_sn_r;
   logic        [    SN_W-1:0] start_sn_r;
   logic        [BMBEAT_W-1:0] beats_r;
   logic        [   AIR_W-1:0] estimate_r;
   logic        [  MEAS_W-1:0] airtime_r;
   logic        [ RETRY_W-1:0] retry_limit_r;
   logic        [    AC_W-1:0] ac_r;
-  logic                       bank_r;
   queue_id_t                  queue_id;
-  job_kind_e                  next_kind_r;
-  queue_t                     next_queue_r;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Only the TID is read, for the AC of the front walk
-  queue_id_t                  next_queue_id;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic        [ RADIO_W-1:0] next_radio_r;
-  logic                       next_bank_r;
-  logic        [   EXP_W-1:0] next_expired_r;
-  logic        [    SN_W-1:0] next_first_sn_r;
-  logic        [    SN_W-1:0] next_start_sn_r;
-  logic        [BMBEAT_W-1:0] next_beats_r;
-  logic        [   AIR_W-1:0] next_estimate_r;
-  logic        [  MEAS_W-1:0] next_airtime_r;
-  logic        [ N_RADIO-1:0] take_bank_r;
 
   assign queue_id    = queue_r;
-  assign next_queue_id = next_queue_r;
   assign src_request = {i_flush_valid, i_local_valid, i_rx_job_valid};
   assign src_pick    = rr_pick(8'(src_request), src_last_r, N_SRC);
   assign job_start   = ((state_r == W_IDLE) || end_take) && (src_request != '0);
@@ -179,63 +132,43 @@ module aud_bat_walk
     end
   end
 
-  // Bitmap bank of each radio's next job, as its receiver fills them in turn
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      take_bank_r <= '0;
-    end else begin
-      take_bank_r <= take_bank_r ^ o_rx_job_take;
-    end
-  end
-
   always_ff @(posedge i_clk) begin
     if (job_start) begin
-      next_expired_r  <= '0;
-      next_first_sn_r <= '0;
-      next_start_sn_r <= '0;
-      next_beats_r    <= '0;
-      next_estimate_r <= '0;
-      next_airtime_r  <= '0;
-      next_radio_r    <= '0;
-      next_bank_r     <= 1'b0;
+      expired_r  <= '0;
+      first_sn_r <= '0;
+      start_sn_r <= '0;
+      beats_r    <= '0;
+      estimate_r <= '0;
+      airtime_r  <= '0;
+      radio_r    <= '0;
       if (src_pick[SRC_FLUSH]) begin
-        next_kind_r  <= JOB_FLUSH;
-        next_queue_r <= i_flush_queue;
+        kind_r  <= JOB_FLUSH;
+        queue_r <= i_flush_queue;
       end else if (src_pick[SRC_LOCAL]) begin
-        next_kind_r    <= JOB_LOCAL;
-        next_queue_r   <= i_local.queue;
-        next_expired_r <= i_local.expired;
+        kind_r    <= JOB_LOCAL;
+        queue_r   <= i_local.queue;
+        expired_r <= i_local.expired;
       end else begin
-        next_kind_r <= JOB_RADIO;
+        kind_r <= JOB_RADIO;
         if (src_pick[N_RADIO-1:0] != '0) begin
-          next_radio_r    <= pick_radio;
-          next_bank_r     <= take_bank_r[pick_radio];
-          next_queue_r    <= i_rx_job[pick_radio].queue;
-          next_expired_r  <= i_rx_job[pick_radio].batch.expired;
-          next_first_sn_r <= i_rx_job[pick_radio].batch.first_sn;
-          next_start_sn_r <= i_rx_job[pick_radio].start_sn;
-          next_beats_r    <= i_rx_job[pick_radio].beats;
-          next_estimate_r <= i_rx_job[pick_radio].batch.estimate;
-          next_airtime_r  <= i_rx_job[pick_radio].airtime;
+          radio_r    <= pick_radio;
+          queue_r    <= i_rx_job[pick_radio].queue;
+          expired_r  <= i_rx_job[pick_radio].batch.expired;
+          first_sn_r <= i_rx_job[pick_radio].batch.first_sn;
+          start_sn_r <= i_rx_job[pick_radio].start_sn;
+          beats_r    <= i_rx_job[pick_radio].beats;
+          estimate_r <= i_rx_job[pick_radio].batch.estimate;
+          airtime_r  <= i_rx_job[pick_radio].airtime;
         end
       end
     end
   end
 
-  // Front walk, with the retry limit and AC held for the whole walk
+  // Retry limit and AC, held for the whole walk
   always_ff @(posedge i_clk) begin
-    if (end_take) begin
-      kind_r        <= next_kind_r;
-      queue_r       <= next_queue_r;
-      radio_r       <= next_radio_r;
-      bank_r        <= next_bank_r;
-      expired_r     <= next_expired_r;
-      start_sn_r    <= next_start_sn_r;
-      beats_r       <= next_beats_r;
-      estimate_r    <= next_estimate_r;
-      airtime_r     <= next_airtime_r;
-      ac_r          <= tid_to_ac(next_queue_id.tid);
-      retry_limit_r <= i_ac_cfg[tid_to_ac(next_queue_id.tid)].retry_limit;
+    if (state_r == W_REQUEST) begin
+      ac_r          <= tid_to_ac(queue_id.tid);
+      retry_limit_r <= i_ac_cfg[tid_to_ac(queue_id.tid)].retry_limit;
     end
   end
 
@@ -269,13 +202,15 @@ module aud_bat_walk
 
         W_REQUEST: begin
           if (i_walk_ready) begin
-            state_r <= W_WAIT;
+            state_r <= W_BEATS;
           end
         end
 
-        W_WAIT: begin
+        W_BEATS, W_END: begin
           if (end_take) begin
             state_r <= job_start ? W_REQUEST : W_IDLE;
+          end else if (walk_over) begin
+            state_r <= W_END;
           end
         end
 
@@ -285,8 +220,8 @@ module aud_bat_walk
   end
 
   assign o_walk_valid = (state_r == W_REQUEST);
-  assign o_walk.queue = next_queue_r;
-  assign o_walk.mode  = (next_kind_r == JOB_FLUSH) ? WALK_FLUSH : WALK_COMPLETE;
+  assign o_walk.queue = queue_r;
+  assign o_walk.mode  = (kind_r == JOB_FLUSH) ? WALK_FLUSH : WALK_COMPLETE;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -294,7 +229,7 @@ module aud_bat_walk
       o_flush_end <= 1'b0;
     end else begin
       o_rx_free <= rx_free;
-      o_flush_end <= close_take && (tail_kind_r == JOB_FLUSH);
+      o_flush_end <= end_take && (kind_r == JOB_FLUSH);
     end
   end
 
@@ -344,7 +279,7 @@ module aud_bat_walk
   logic   [        1:0] in_flight;
 
   assign in_flight = 2'(s2_valid_r) + 2'(s3_valid_r);
-  assign o_wbeat_ready = front_valid_r && !last_seen_r && !front_drained_r
+  assign o_wbeat_ready = (state_r == W_BEATS)
                        && (int'(dec_count) + int'(in_flight) < FIFO_DEPTH)
                        && (int'(rel_count) + int'(in_flight) < FIFO_DEPTH);
   assign take_beat = i_wbeat_valid && o_wbeat_ready;
@@ -371,9 +306,9 @@ module aud_bat_walk
   end
 
   always_ff @(posedge i_clk) begin
-    if (end_take) begin
+    if (state_r == W_REQUEST) begin
       out_index_r <= '0;
-      new_sn_r    <= next_first_sn_r;
+      new_sn_r    <= first_sn_r;
     end else if (take_beat && beat_out) begin
       if (out_index_r != '1) begin
         out_index_r <= out_index_r + 1'b1;
@@ -411,7 +346,6 @@ module aud_bat_walk
   end
 
   assign o_bitmap_word = s2_r.word;
-  assign o_bitmap_bank = bank_r;
 
   always_comb begin
     bitmap_data = '0;
@@ -510,7 +444,7 @@ module aud_bat_walk
   logic [RELN_W-1:0] released_r;
 
   always_ff @(posedge i_clk) begin
-    if (end_take) begin
+    if (state_r == W_REQUEST) begin
       ssn_found_r <= 1'b0;
       ssn_r       <= '0;
       pending_r   <= 1'b0;
@@ -580,140 +514,56 @@ module aud_bat_walk
   // byte passes through, so the subtract is only as wide as the airtime.
   localparam int DIFF_W = MEAS_W + 2;
 
-  logic                     end_room;
-  logic signed [DIFF_W-1:0] tail_diff_r;
-  logic        [       7:0] tail_diff_low_r;
+  logic signed [DIFF_W-1:0] diff_r;
+  logic        [       7:0] diff_low_r;
   logic        [ DEF_W-1:0] delta;
-  queue_id_t                tail_queue_r;
-  logic        [  AC_W-1:0] tail_ac_r;
-  logic        [MEAS_W-1:0] tail_airtime_r;
-  logic                     tail_ssn_found_r;
-  logic        [  SN_W-1:0] tail_ssn_r;
-  logic                     tail_pending_r;
-  logic        [RELN_W-1:0] tail_released_r;
-
-  // The front passes its walk to the tail once its last beat has been
-  // decided, or once the buffer has taken the end of a walk without beats.
-  // The tail counts as free only from the cycle after its end is granted,
-  // which keeps the window grant off the job start path.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || end_take) begin
-      last_seen_r <= 1'b0;
-      last_done_r <= 1'b0;
-    end else begin
-      if (take_beat && i_wbeat.last) begin
-        last_seen_r <= 1'b1;
-      end
-      if (s3_valid_r && s3_r.head.beat.last) begin
-        last_done_r <= 1'b1;
-      end
-    end
-  end
-
-  assign front_over = last_done_r || front_drained_r || drained_front;
-  assign close_take = o_end_valid && i_end_grant;
-  assign end_room   = !tail_valid_r;
-  assign tail_take  = front_valid_r && front_over && end_room;
-  assign end_take   = (state_r == W_WAIT) && (!front_valid_r || tail_take);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      tail_valid_r    <= 1'b0;
-      tail_drained_r  <= 1'b0;
-      tail_done_r     <= 1'b0;
-      front_drained_r <= 1'b0;
-      front_done_r    <= 1'b0;
-      front_valid_r   <= 1'b0;
-    end else begin
-      if (end_take) begin
-        front_valid_r <= 1'b1;
-      end else if (tail_take) begin
-        front_valid_r <= 1'b0;
-      end
-
-      if (tail_take) begin
-        tail_valid_r   <= 1'b1;
-        tail_drained_r <= front_drained_r || drained_front;
-        tail_done_r    <= front_done_r || done_front;
-      end else if (close_take) begin
-        tail_valid_r   <= 1'b0;
-        tail_drained_r <= 1'b0;
-        tail_done_r    <= 1'b0;
-      end else begin
-        if (drained_tail) begin
-          tail_drained_r <= 1'b1;
-        end
-        if (done_tail) begin
-          tail_done_r <= 1'b1;
-        end
-      end
-
-      if (tail_take) begin
-        front_drained_r <= 1'b0;
-        front_done_r    <= 1'b0;
-      end else begin
-        if (drained_front) begin
-          front_drained_r <= 1'b1;
-        end
-        if (done_front) begin
-          front_done_r <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (tail_take) begin
-      tail_kind_r      <= kind_r;
-      tail_radio_r     <= radio_r;
-      tail_queue_r     <= queue_r;
-      tail_ac_r        <= ac_r;
-      tail_airtime_r   <= airtime_r;
-      tail_ssn_found_r <= ssn_found_r;
-      tail_ssn_r       <= ssn_r;
-      tail_pending_r   <= pending_r;
-      tail_released_r  <= released_r;
-      tail_diff_r      <= $signed({4'b0000, estimate_r[AIR_W-1:8]}) - $signed({2'b00, airtime_r});
-      tail_diff_low_r  <= estimate_r[7:0];
+    if (state_r == W_REQUEST) begin
+      diff_r     <= $signed({4'b0000, estimate_r[AIR_W-1:8]}) - $signed({2'b00, airtime_r});
+      diff_low_r <= estimate_r[7:0];
     end
   end
 
   always_comb begin
-    if (tail_diff_r > $signed(DIFF_W'(2 ** (DEF_W - 9) - 1))) begin
+    if (diff_r > $signed(DIFF_W'(2 ** (DEF_W - 9) - 1))) begin
       delta = {1'b0, {(DEF_W - 1) {1'b1}}};
-    end else if (tail_diff_r < -$signed(DIFF_W'(2 ** (DEF_W - 9)))) begin
+    end else if (diff_r < -$signed(DIFF_W'(2 ** (DEF_W - 9)))) begin
       delta = {1'b1, {(DEF_W - 1) {1'b0}}};
     end else begin
-      delta = {tail_diff_r[DEF_W-9:0], tail_diff_low_r};
+      delta = {diff_r[DEF_W-9:0], diff_low_r};
     end
   end
 
-  assign end_needs_corr = (tail_kind_r == JOB_RADIO);
-  assign end_needs_occ = (tail_released_r != '0);
+  assign end_needs_corr = (kind_r == JOB_RADIO);
+  assign end_needs_occ = (released_r != '0);
   assign side_busy      = (end_needs_corr && (corr_full || cnt_full))
                         || (end_needs_occ && o_occ_valid);
 
-  // The end is offered in the cycle of walk done
-  assign o_end_valid = tail_valid_r && (tail_done_r || done_tail) && !side_busy;
-  assign o_end.queue = tail_queue_r;
-  assign o_end.flush = (tail_kind_r == JOB_FLUSH);
-  assign o_end.ssn_found = tail_ssn_found_r;
-  assign o_end.ssn = tail_ssn_r;
-  assign o_end.pending = tail_pending_r;
+  // The end is offered in the cycle of walk done, and the next job starts
+  // in the cycle of its grant.
+  assign walk_over   = (state_r == W_END) || ((state_r == W_BEATS) && i_walk_done);
+  assign o_end_valid = walk_over && !side_busy;
+  assign end_take    = o_end_valid && i_end_grant;
+  assign o_end.queue = queue_r;
+  assign o_end.flush = (kind_r == JOB_FLUSH);
+  assign o_end.ssn_found = ssn_found_r;
+  assign o_end.ssn = ssn_r;
+  assign o_end.pending = pending_r;
 
   // Corrections and airtime counts queue here, so a walk ends without waiting
   // for the scheduler to take the correction of the walk before it
-  assign side_push     = close_take && end_needs_corr;
+  assign side_push     = end_take && end_needs_corr;
 
-  assign corr_in.radio = tail_radio_r;
-  assign corr_in.ac    = tail_ac_r;
-  assign corr_in.sta   = tail_queue_r.sta;
+  assign corr_in.radio = radio_r;
+  assign corr_in.ac    = ac_r;
+  assign corr_in.sta   = queue_id.sta;
   assign corr_in.delta = delta;
 
   assign cnt_in.kind   = CNT_AIRTIME;
-  assign cnt_in.sta    = tail_queue_r.sta;
-  assign cnt_in.ac     = tail_ac_r;
-  assign cnt_in.amount = tail_airtime_r;
+  assign cnt_in.sta    = queue_id.sta;
+  assign cnt_in.ac     = ac_r;
+  assign cnt_in.amount = airtime_r;
 
   aud_fifo #(
       .DEPTH(SIDE_DEPTH),
@@ -751,7 +601,7 @@ module aud_bat_walk
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_occ_valid <= 1'b0;
-    end else if (close_take && end_needs_occ) begin
+    end else if (end_take && end_needs_occ) begin
       o_occ_valid <= 1'b1;
     end else if (i_occ_ready) begin
       o_occ_valid <= 1'b0;
@@ -761,9 +611,9 @@ module aud_bat_walk
   // The decrement is loaded only by a walk that sends it, because a walk that
   // does not wait for it may end while an earlier value is still offered.
   always_ff @(posedge i_clk) begin
-    if (close_take && end_needs_occ) begin
-      o_occ.queue <= tail_queue_r;
-      o_occ.count <= tail_released_r;
+    if (end_take && end_needs_occ) begin
+      o_occ.queue <= queue_r;
+      o_occ.count <= released_r;
     end
   end
 
@@ -772,22 +622,22 @@ module aud_bat_walk
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  logic [31:0] beats_in_r;
-  logic [31:0] decs_out_r;
+  logic [OUTN_W+4:0] beats_in_r;
+  logic [OUTN_W+4:0] decs_out_r;
   logic [       1:0] walks_open_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       walks_open_r <= '0;
-    end else if (o_walk_valid && i_walk_ready && !close_take) begin
+    end else if (o_walk_valid && i_walk_ready) begin
       walks_open_r <= walks_open_r + 1'b1;
-    end else if (close_take && !(o_walk_valid && i_walk_ready)) begin
+    end else if (o_end_valid && i_end_grant) begin
       walks_open_r <= walks_open_r - 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || (state_r == W_REQUEST)) begin
       beats_in_r <= '0;
       decs_out_r <= '0;
     end else begin
@@ -828,62 +678,28 @@ module aud_bat_walk
   ))
   else $error("aud_bat_walk: walk beat changed before ready");
 
-  a_three_walks :
+  a_one_walk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_walk_valid && i_walk_ready |-> walks_open_r < 2'd3)
-  else $error("aud_bat_walk: fourth walk started before the end of the first");
-
-  a_walk_queues_apart :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_walk_valid |-> (!tail_valid_r || (tail_queue_r != next_queue_r))
-                       && (!front_valid_r || (queue_r != next_queue_r)))
-  else $error("aud_bat_walk: walk of a queue whose previous walk has not ended");
-
-  a_drained_in_walk :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_walk_drained |-> (tail_valid_r && !tail_drained_r)
-                         || (front_valid_r && !front_drained_r)
-                         || (end_take && !front_valid_r))
-  else $error("aud_bat_walk: walk drained outside a walk");
-
-  a_beat_after_last :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_beat |-> !last_seen_r)
-  else $error("aud_bat_walk: walk beat after the last one");
+      o_walk_valid && i_walk_ready |-> walks_open_r == '0)
+  else $error("aud_bat_walk: second walk started before the end of the first");
 
   a_beat_in_walk :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_wbeat_valid |-> front_valid_r || (state_r == W_WAIT))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wbeat_valid |-> state_r == W_BEATS)
   else $error("aud_bat_walk: walk beat outside a walk");
 
   a_done_in_walk :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_walk_done |-> (tail_valid_r && tail_drained_r && !tail_done_r)
-                      || (front_valid_r && front_drained_r && !front_done_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_walk_done |-> state_r == W_BEATS)
   else $error("aud_bat_walk: walk done outside a walk");
 
-  // Every beat of a walk has had its decision taken when the buffer takes
-  // its end. The next walk's beats can be in the pipeline by then.
-  logic [31:0] tail_beats_r;
-
-  always_ff @(posedge i_clk) begin
-    if (tail_take) begin
-      tail_beats_r <= beats_in_r;
-    end
-  end
-
+  // Every beat has had its decision taken when the buffer ends the walk
   a_one_decision_per_beat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      drained_front |-> !s2_valid_r && !s3_valid_r && dec_empty && (beats_in_r == decs_out_r))
+      i_walk_done |-> !s2_valid_r && !s3_valid_r && dec_empty
+                      && (beats_in_r == decs_out_r))
   else $error("aud_bat_walk: walk done with %0d beats and %0d decisions", beats_in_r, decs_out_r);
 
-  a_tail_decisions :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      drained_tail |-> decs_out_r == tail_beats_r)
-  else $error("aud_bat_walk: walk done with %0d beats and %0d decisions", tail_beats_r, decs_out_r);
-
   a_dec_only_in_walk :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_dec_valid |-> front_valid_r || (tail_valid_r && !tail_drained_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dec_valid |-> state_r == W_BEATS)
   else $error("aud_bat_walk: decision outside a walk");
 
   a_flush_segments :

@@ -45,7 +45,6 @@ module aud_buf
     input  logic       i_dec_valid,
     output logic       o_dec_ready,
     input  walk_dec_t  i_dec,
-    output logic       o_walk_drained,
     output logic       o_walk_done,
 
     // Peek by the aging sweep
@@ -288,7 +287,6 @@ module aud_buf
       .i_dec_valid       (i_dec_valid),
       .o_dec_ready       (o_dec_ready),
       .i_dec             (i_dec),
-      .o_walk_drained    (o_walk_drained),
       .o_walk_done       (o_walk_done),
       .o_wstart_valid    (wstart_valid),
       .i_wstart_ready    (wstart_ready),

@@ -137,7 +137,6 @@ module aud_top
   logic                              dec_valid;
   logic                              dec_ready;
   walk_dec_t                         dec;
-  logic                              walk_drained;
   logic                              walk_done;
 
   // Queue events, aging and busy to the scheduler
@@ -335,7 +334,6 @@ module aud_top
       .i_dec_valid    (dec_valid),
       .o_dec_ready    (dec_ready),
       .i_dec          (dec),
-      .o_walk_drained (walk_drained),
       .o_walk_done    (walk_done),
       .o_qevt_valid   (qevt_valid),
       .o_qevt         (qevt),
@@ -526,7 +524,6 @@ module aud_top
       .o_dec_valid     (dec_valid),
       .i_dec_ready     (dec_ready),
       .o_dec           (dec),
-      .i_walk_drained  (walk_drained),
       .i_walk_done     (walk_done),
       .o_occ_valid     (occ_valid),
       .i_occ_ready     (occ_ready),

@@ -135,7 +135,7 @@ class Bench:
             "i_init_done": 0, "i_sta_wr_valid": 0, "i_sta_wr": 0, "i_open_valid": 0,
             "i_open_queue": 0, "i_rec_valid": 0, "i_rec": 0, "i_ba_tvalid": 0, "i_ba_tdata": 0,
             "i_ba_tlast": 0, "i_bar_ready": 0, "i_walk_ready": 0, "i_wbeat_valid": 0,
-            "i_wbeat": 0, "i_dec_ready": 0, "i_walk_drained": 0, "i_walk_done": 0, "i_occ_ready": 0,
+            "i_wbeat": 0, "i_dec_ready": 0, "i_walk_done": 0, "i_occ_ready": 0,
             "i_ing_rel_valid": 0, "i_ing_rel": 0, "i_egr_tready": 0, "i_corr_ready": 0,
             "i_cnt_ready": 0, "i_del_valid": 0, "i_del_sta": 0, "i_del_drained": 0,
         }
@@ -237,7 +237,6 @@ class Bench:
         job = self.walk_job
         inputs["i_walk_ready"] = int(job is None and self.chance(self.ready["walk"]))
         inputs["i_wbeat_valid"] = 0
-        inputs["i_walk_drained"] = 0
         inputs["i_walk_done"] = 0
         if job is not None:
             if job["sent"] < len(job["beats"]):
@@ -247,9 +246,7 @@ class Bench:
                     inputs["i_wbeat_valid"] = 1
                     inputs["i_wbeat"] = job["beats"][job["sent"]]
             elif job["decided"] == len(job["beats"]):
-                if not job.get("drained"):
-                    inputs["i_walk_drained"] = 1
-                elif job["gap"]:
+                if job["gap"]:
                     job["gap"] -= 1
                 else:
                     inputs["i_walk_done"] = 1
@@ -345,8 +342,6 @@ class Bench:
         if inputs["i_dec_ready"] and int(dut.o_dec_valid.value):
             assert job is not None, "decision outside a walk"
             self.decision(unpack(WALK_DEC, int(dut.o_dec.value)))
-        if inputs["i_walk_drained"]:
-            job["drained"] = True
         if inputs["i_walk_done"]:
             self.walk_ended()
 

@@ -130,13 +130,13 @@ target clock.
 | Quantity | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Enqueue and dequeue rate, 1,024 stations all served in the window, buffer 91% to 94% full, 10% loss | 120 M/s each | 120.0 M/s enqueue (every offered descriptor), 134.5 M/s dequeue | `make test` (`top_target_throughput`) |
-| The same with radios that ask whenever they may and return completions 0 to 40 cycles after the batch | 120 M/s admitted, dequeued and completed | 87.0 M/s admitted, 209.6 M/s dequeued, 209.2 M/s completed; `o_ba_tready` low up to 55 cycles with a completion offered (known issue) | `make test` (`top_target_throughput_eager`) |
+| The same with radios that ask whenever they may and return completions 0 to 40 cycles after the batch | 120 M/s admitted, dequeued and completed | 114.1 M/s admitted, 232.9 M/s dequeued, 118.3 M/s completed; `o_ba_tready` low up to 100 cycles with a completion offered (known issue) | `make test` (`top_target_throughput_eager`) |
 | First MPDU after the request, three radios at once, and MPDU rate within batches of 1 to 1,024 MPDUs | 40 cycles, 0.8 per cycle | 24 cycles, 0.992 per cycle | `make test` (`top_target_batch`) |
 | First MPDU after every request, scheduler cases | 40 cycles | up to 108 cycles (known issue) | `make test` (`top_sched_*`, `top_plan_latency`) |
 | Airtime share, 64 stations, weights 1 to 4, deployment frame lengths, 4,000 batches | within 3% | one station off by 119% (known issue) | `make test` (`top_target_fairness_deploy`) |
 | Airtime share, 8 stations at deployment frame lengths, each request held back by the airtime of the last batch | within 3% | every station within 1.71% | `make test` (`top_fair_deploy_paced`) |
-| Airtime share, limit case of the fairness rule | within 3% | every station within 2.71% (1.79% over the 32 whole rounds in the window) | `make test` (`top_target_fairness`) |
-| Completions of one-MPDU batches returned at once, one radio | 25 cycles each | 12.9 cycles each (7.0 on three radios) | `make test` (`top_completion_rate`) |
+| Airtime share, limit case of the fairness rule | within 3% | every station within 2.99% (2.29% over the 32 whole rounds in the window) | `make test` (`top_target_fairness`) |
+| Completions of one-MPDU batches returned at once, one radio | 25 cycles each | 16 cycles each (also 16 on three radios) | `make test` (`top_completion_rate`) |
 | Reciprocal relative error, all 65,535 codes | 2^-22 | 0.2742 x 2^-22 (code 64,265) | `make test` (`rcp_recip_exhaustive`) |
 | Batch airtime error, codes 200 to 65,535 at the top level | 0.05% | 0.0183% | `make test` (`top_target_airtime`) |
 | Lane rate with three lanes, a completion walk and enqueue in the buffer | 0.8 per cycle | 1.0 per cycle | `make test` (`buf_unit`) |
@@ -144,9 +144,9 @@ target clock.
 | Line and branch coverage of the RTL, the tests of `make coverage` on Verilator | 90% each, every cover point hit | 99.5% of lines, 99.1% of branches, all 36 cover points hit | `make coverage` |
 | Proofs at 4 stations and 16 blocks | | 4 jobs by k-induction, 1 bounded to depth 14, all pass | `make formal` |
 | Protocol models | no error | three models explored in full, no error (ring-update model: 558,904 states) | `make model` |
-| Clock at the slow corner, full size, synthesis with a layout estimate, reset timed | 480 MHz | met, +4 ps at 2,083 ps | `make synth` |
-| Cells, registers, area, full size | | 458,783 cells, 93,216 registers, 701,595 um^2 | `make synth` |
-| RAM macros, full size | | 104 SRAM (2,048 x 39), 1,048 register files (128 x 64) | `make synth` |
+| Clock at the slow corner, full size, synthesis with a layout estimate | 480 MHz | met, +42 ps at 2,083 ps | `make synth` |
+| Cells, registers, area, full size | | 456,599 cells, 92,392 registers, 699,897 um^2 | `make synth` |
+| RAM macros, full size | | 104 SRAM (2,048 x 39), 1,044 register files (128 x 64) | `make synth` |
 | Unit layouts at 64 stations and 1,024 blocks, RTL of release 1.0 | every net routed, no DRC, no negative slack at WC and BC | all 7 units pass, worst setup +84.5 ps (aud_atf, WC), worst hold +4.8 ps (aud_buf, BC), each routed netlist proved equal to its RTL | `make pnr` |
 | Synthesized netlists from unknown values, RTL of release 1.0 | every control output known after reset, `top_smoke` passes | both pass: every control output known after reset at the layout size, `top_smoke` on the full-size netlist with the same simulated time as on the RTL | `make gate` |
 | Stress seeds of about 150,000 descriptors each, every mode change interleaved, RTL of release 1.0 | no hang, no descriptor lost or duplicated | all 4 seeds pass (154,821 to 168,484 descriptors) | `make soak` |
@@ -223,7 +223,7 @@ pattern.
   followed the placement rules on every ring update checked. With each
   request held back by the airtime of the last batch, every station is within
   1.71% (`top_fair_deploy_paced`). The limit case of the fairness rule
-  (`top_target_fairness`, 2.71%) meets the 3%, but its figure moves with the
+  (`top_target_fairness`, 2.99%) meets the 3%, but its figure moves with the
   timing of the swaps at round ends and of the completions.
 - A station whose batches are cut by its window, byte or MPDU limit needs
   several batches per round, but each of its TIDs waits for its completion
@@ -247,14 +247,18 @@ pattern.
 - A completion that misses while its radio's lane holds an open is held, with
   ready low, until that open ends. The hold has no fixed bound, so a radio
   must keep taking MPDU beats while its completion input is held.
-- With every station on three radios that ask whenever they may, 87.0 M/s
-  are admitted against 120 M/s, while 209.6 M/s are dequeued and 209.2 M/s
-  completed (`top_target_throughput_eager`). Completion walks overlap
-  (section 2.4 of `doc/design.rst`) and keep up, but in this test the
-  queue-state pipeline of the buffer grants an operation in every cycle.
-  The aging sweep's peeks take half of the grants, and enqueues, lane opens
-  and commits and the walk starts and ends share the rest, so the ingress
-  port takes 0.18 descriptors per cycle of the 0.25 offered.
+- Completion walks run one at a time, at 16 cycles for a one-MPDU batch
+  (`top_completion_rate`). That keeps up with one radio, but not with three
+  radios that ask whenever they may. With 16 stations per radio and six
+  frames kept queued, 561 of 593 completions are not taken within 500 cycles
+  of being offered, about 24 cycles per walk of up to six MPDUs, and the
+  longest waits 2,174 cycles (`top_defect_eager_completions`). With every
+  station on three eager radios, 114.1 M/s are admitted and 118.3 M/s
+  completed against 120 M/s (`top_target_throughput_eager`). Both figures
+  come from `make test`. Overlapping the walks in `aud_bat_walk` and
+  `aud_buf_walk` took completions to 209 M/s in that test, but `make soak`
+  seed 3 then ended with 15,121 descriptors never sent, so that change was
+  taken back.
 - A station delete holds the completion walks of every radio until its last
   `FLUSHED` record has been queued for the egress port. Under egress backpressure a
   delete in soak seed 1 took 111,000 cycles, and completions of radio 1 were
@@ -269,7 +273,7 @@ pattern.
   per second, so the target takes 50 to 75 minutes. The RTL assertions and
   cover points do not exist in a netlist, so a fault inside the block is seen
   there only where it reaches a port (`syn/README.rst`, section 5).
-- The 1R1W arrays are tiled from 128 x 64 register files (1,048 macros at
+- The 1R1W arrays are tiled from 128 x 64 register files (1,044 macros at
   full size). The scheduler's next and previous station RAMs use 10 of 64
   bits, so a two-port SRAM or packed links would cut this area. The forced
   visit flags of the aging sweep add about 8,200 registers.
