@@ -144,8 +144,8 @@ target clock.
 | Line and branch coverage of the RTL, the tests of `make coverage` on Verilator | 90% each, every cover point hit | 99.5% of lines, 99.1% of branches, all 36 cover points hit | `make coverage` |
 | Proofs at 4 stations and 16 blocks | | 4 jobs by k-induction, 1 bounded to depth 14, all pass | `make formal` |
 | Protocol models | no error | three models explored in full, no error (ring-update model: 558,904 states) | `make model` |
-| Clock at the slow corner, full size, synthesis with a layout estimate | 480 MHz | met, +42 ps at 2,083 ps | `make synth` |
-| Cells, registers, area, full size | | 456,599 cells, 92,392 registers, 699,897 um^2 | `make synth` |
+| Clock at the slow corner, full size, synthesis with a layout estimate, reset timed | 480 MHz | met, +48 ps at 2,083 ps | `make synth` |
+| Cells, registers, area, full size | | 453,558 cells, 92,825 registers, 699,941 um^2 | `make synth` |
 | RAM macros, full size | | 104 SRAM (2,048 x 39), 1,044 register files (128 x 64) | `make synth` |
 | Unit layouts at 64 stations and 1,024 blocks, RTL of release 1.0 | every net routed, no DRC, no negative slack at WC and BC | all 7 units pass, worst setup +84.5 ps (aud_atf, WC), worst hold +4.8 ps (aud_buf, BC), each routed netlist proved equal to its RTL | `make pnr` |
 | Synthesized netlists from unknown values, RTL of release 1.0 | every control output known after reset, `top_smoke` passes | both pass: every control output known after reset at the layout size, `top_smoke` on the full-size netlist with the same simulated time as on the RTL | `make gate` |
@@ -289,7 +289,7 @@ pattern.
 - The layout runs unit by unit at 64 stations and 1,024 blocks, not as one
   block at full size, because the full block is far past 40,000 cells
   (`syn/README.rst`). The full size is timed by the synthesis estimate
-  only, which meets the clock by 4 ps on this RTL with the reset timed.
+  only, which meets the clock by 48 ps on this RTL with the reset timed.
 - One mutant is waived on an argument and two are proved equivalent
   (`doc/mutants.rst`).
 - The free-block list sends a freed block to its RAM FIFO when a refill
