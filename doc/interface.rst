@@ -965,7 +965,7 @@ The registers are listed below.
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x00010000
+     - 0x00010001
      - Major version in 31:16, minor in 15:0
    * - 0x008
      - ``CTRL``

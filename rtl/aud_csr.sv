@@ -110,7 +110,7 @@ module aud_csr
   localparam logic [11:0] A_TIM_END     = 12'h580;
 
   localparam logic [31:0] ID_VALUE      = 32'h4155_4454;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0001;
 
   localparam int IRQ_INIT_DONE = 0;
   localparam int IRQ_DEL_DONE  = 1;

@@ -122,7 +122,7 @@ async def test_reset_values_and_errors(dut):
 
     # First cycle after reset: plain registers work, tables are refused
     assert await apb.read(ID) == 0x41554454
-    assert await apb.read(VERSION) == 0x00010000
+    assert await apb.read(VERSION) == 0x00010001
     assert await apb.read(STATUS) == 0
     assert await apb.read(NUM_STA) == 1024
     assert await apb.read(TICK_DIV) == 480
