@@ -127,7 +127,12 @@ class Env:
     # Reset
     # ========================================================================
 
-    async def reset(self, cycles=8, check_outputs=True, wait_init=True, release=True):
+    async def reset(self, cycles=8, check_outputs=True, wait_init=True, release=True,
+                    during=None):
+        """The coroutine function during, if given, is awaited at the falling edge
+        where the reset is driven low and must return on a falling edge with the
+        reset still low. The checked cycles follow it.
+        """
         dut = self.dut
         for radio in self.radios:
             radio.abandon()
@@ -135,19 +140,26 @@ class Env:
         self.rate_source.clear()
         await FallingEdge(dut.clk)
         dut.rst_n.value = 0
+
+        if during is not None:
+            await during()
         for _ in range(cycles):
             await RisingEdge(dut.clk)
             await ReadOnly()
             if check_outputs:
                 self.check_quiet_outputs(valid=True, ready=True, where="in reset")
-        await FallingEdge(dut.clk)
+            await FallingEdge(dut.clk)
 
         # A batch that ended just before the reset can still wait in a sink
         for radio in self.radios:
             radio.mpdu.clear()
         if not release:
             return
-        dut.rst_n.value = 1
+        await self.release(wait_init)
+
+    async def release(self, wait_init=True):
+        """Release the reset at a falling edge and restart the model with it."""
+        self.dut.rst_n.value = 1
         self.release_cycle = self.cycle + 1
         self.model.reset(self.cycle)
         self.staged = {}

@@ -475,12 +475,6 @@ async def reset_apb(dut):
     env = await start_env(dut, watchdog_cycles=200000)
     await env.set_num_sta(512)
     dut = env.dut
-    for radio in env.radios:
-        radio.abandon()
-    env.ing.clear()
-    env.rate_source.clear()
-    await FallingEdge(dut.clk)
-    dut.rst_n.value = 0
     problems = []
     cycles = 0
 
@@ -495,26 +489,27 @@ async def reset_apb(dut):
                             f"{', o_pslverr ' + str(dut.apb_pslverr.value) if 'pready' in problem else ''}")
         await FallingEdge(dut.clk)
 
-    await check_cycle("before the accesses")
-    writes = ((regs.TICK_DIV, 7, "TICK_DIV"), (regs.NUM_STA, 4, "NUM_STA"),
-              (regs.CTRL, 1, "CTRL"))
-    for address, value, name in writes:
-        dut.apb_paddr.value = address
-        dut.apb_pwdata.value = value
-        dut.apb_pwrite.value = 1
-        dut.apb_pstrb.value = 0xF
-        dut.apb_psel.value = 1
-        dut.apb_penable.value = 0
-        await check_cycle(f"write of {name}, setup phase")
-        dut.apb_penable.value = 1
-        for _ in range(APB_HOLD):
-            await check_cycle(f"write of {name}, access phase")
-        dut.apb_psel.value = 0
-        dut.apb_penable.value = 0
-        dut.apb_pwrite.value = 0
-        await check_cycle(f"after the write of {name}")
-    for radio in env.radios:
-        radio.mpdu.clear()
+    async def write_in_reset():
+        await check_cycle("before the accesses")
+        writes = ((regs.TICK_DIV, 7, "TICK_DIV"), (regs.NUM_STA, 4, "NUM_STA"),
+                  (regs.CTRL, 1, "CTRL"))
+        for address, value, name in writes:
+            dut.apb_paddr.value = address
+            dut.apb_pwdata.value = value
+            dut.apb_pwrite.value = 1
+            dut.apb_pstrb.value = 0xF
+            dut.apb_psel.value = 1
+            dut.apb_penable.value = 0
+            await check_cycle(f"write of {name}, setup phase")
+            dut.apb_penable.value = 1
+            for _ in range(APB_HOLD):
+                await check_cycle(f"write of {name}, access phase")
+            dut.apb_psel.value = 0
+            dut.apb_penable.value = 0
+            dut.apb_pwrite.value = 0
+            await check_cycle(f"after the write of {name}")
+
+    await env.reset(cycles=0, release=False, during=write_in_reset)
     env.report("APB port in reset", [("reset cycles checked", cycles),
                                      ("cycles with a valid or ready output high",
                                       len(problems))])
