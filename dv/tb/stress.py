@@ -723,13 +723,7 @@ class Stress:
         desc = env.descriptor(rng.choice(self.stations), rng.randrange(8), 300)
         headroom = rng.randint(1, 4000)
 
-        dut.rst_n.value = 1
-        env.release_cycle = env.cycle + 1
-        env.model.reset(env.cycle)
-        env.staged = {}
-        env.touched = set()
-        for radio in env.radios:
-            radio.resync()
+        await env.release(wait_init=False)
         dut.ing_tdata.value = desc.word()
         dut.ing_tvalid.value = 1
         ingress = cocotb.start_soon(hold_until_ready(dut, "ing_tvalid", "ing_tready"))

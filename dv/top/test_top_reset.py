@@ -36,13 +36,7 @@ async def release_with_access(env):
     desc = env.descriptor(5, 0, 100)
 
     # Release and drive every input for the first cycle
-    dut.rst_n.value = 1
-    env.release_cycle = env.cycle + 1
-    env.model.reset(env.cycle)
-    env.staged = {}
-    env.touched = set()
-    for radio in radios:
-        radio.resync()
+    await env.release(wait_init=False)
     dut.egr_tready.value = 1
     dut.ing_tdata.value = desc.word()
     dut.ing_tvalid.value = 1
