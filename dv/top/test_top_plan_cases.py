@@ -9,11 +9,12 @@ from fractions import Fraction
 import cocotb
 from cocotb.triggers import RisingEdge, Timer
 
-from model.aud_model import RETURNED, StationConfig
+from model.aud_model import RETURNED
 from model.records import (BE, CLASS_RSVD, EAPOL, EXPIRED, MGMT, N_BLOCK, NO_STATION,
                            REASON_NAME, SN_MOD, STATUS_NAME, VI, VO, ba_header_word, mpdu_cost)
 from tb.env import CLOCK_NS, start_env
 from tb.probe import TXOP_MAX
+from tb.service import reason, station
 
 # One testlist entry per group selects its tests with +plan=<group>
 SELECTED = cocotb.plusargs.get("plan")
@@ -26,17 +27,6 @@ LATENCY_MAX = 40
 
 def plan_test(group="main"):
     return cocotb.test(skip=SELECTED not in (None, group))
-
-
-def station(**values):
-    base = dict(enable=True, radios=0b001, weight=1, max_bytes=1 << 20, max_mpdus=16,
-                win=(2,) * 8)
-    base.update(values)
-    return StationConfig(**base)
-
-
-def reason(beats):
-    return beats[0][0] >> 15 & 7
 
 
 def frame_of(env, desc):

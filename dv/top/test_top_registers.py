@@ -9,30 +9,20 @@ from dataclasses import replace
 import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from model.aud_model import APB_SLACK, QUEUED, RETRY, RETURNED, STA_SETTLE, StationConfig
+from model.aud_model import APB_SLACK, QUEUED, RETRY, RETURNED, STA_SETTLE
 from model.records import (BE, BK, INVALID, N_AC, N_RADIO, NO_STATION, OK, STATUS_NAME, VI, VO,
                            mpdu_cost)
 from tb import regs
 from tb.env import start_env
+from tb.service import reason, station
 from tb.traffic import host_traffic, setup_stations
 
 RATE = 50000
 
 
-def station(**values):
-    base = dict(enable=True, radios=0b001, weight=1, max_bytes=1 << 20, max_mpdus=16,
-                win=(2,) * 8)
-    base.update(values)
-    return StationConfig(**base)
-
-
 def quiet_radios(env):
     for radio in env.radios:
         radio.configure(loss=0.0, ssn_shift=0.0, jitter=0.0)
-
-
-def reason(beats):
-    return beats[0][0] >> 15 & 7
 
 
 def returned(env, descs):

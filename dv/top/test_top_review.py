@@ -10,6 +10,7 @@ from model.aud_model import StationConfig
 from model.records import (BE, DISABLED, NO_STATION, STATUS_NAME, TXOP_SHORT, VI,
                            ba_header_word)
 from tb.env import start_env
+from tb.service import reason
 from tb.traffic import host_traffic, setup_stations
 
 
@@ -22,10 +23,6 @@ def station(**values):
                 win=(1,) * 8)
     base.update(values)
     return StationConfig(**base)
-
-
-def reason(beats):
-    return beats[0][0] >> 15 & 7
 
 
 @cocotb.test()

@@ -17,6 +17,7 @@ from model.records import (BE, BK, FLUSHED, INVALID, MGMT, NO_STATION, OK,
 from tb import regs
 from tb.env import start_env
 from tb.radio import MEASURED_MAX
+from tb.service import reason
 from tb.traffic import host_traffic, setup_stations
 
 # One testlist entry per rule group selects its test with +spec=<group>
@@ -209,10 +210,6 @@ def station(**values):
                 win=(2,) * 8)
     base.update(values)
     return StationConfig(**base)
-
-
-def reason(beats):
-    return beats[0][0] >> 15 & 7
 
 
 def state(env, desc):
