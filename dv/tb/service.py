@@ -201,6 +201,10 @@ def announce(env, name, lines):
         env.log.info("settings %s: %s", name, line)
 
 
+def all_returned(env, descs):
+    return all(env.model.frames[desc.cookie].state == RETURNED for desc in descs)
+
+
 def statuses(env, descs):
     """Statuses of the descriptors that have been returned, counted by name."""
     return Counter(STATUS_NAME[env.model.frames[desc.cookie].status] for desc in descs

@@ -7,19 +7,14 @@ from collections import Counter
 
 import cocotb
 
-from model.aud_model import RETURNED
 from model.records import BE, NO_STATION
 from model.sched import ESTIMATE_ERROR
 from tb.env import start_env
-from tb.service import (LATENCY_MAX, TU_US, Feeder, Requester, announce, lead_holds,
-                        lead_statement, now_us, reason, set_timing, station, statuses, stop_all,
-                        wait_until_us)
+from tb.service import (LATENCY_MAX, TU_US, Feeder, Requester, all_returned, announce,
+                        lead_holds, lead_statement, now_us, reason, set_timing, station, statuses,
+                        stop_all, wait_until_us)
 
 RATE = 50000
-
-
-def all_returned(env, descs):
-    return all(env.model.frames[desc.cookie].state == RETURNED for desc in descs)
 
 
 async def wait_returned(env, descs, limit, what):

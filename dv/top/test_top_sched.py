@@ -13,8 +13,9 @@ from model.records import (AC_TIDS, BE, BK, MGMT, N_RADIO, N_STA, NO_STATION, VI
                            airtime, byte_budget, mpdu_cost)
 from tb import regs
 from tb.env import CLOCK_NS, start_env
-from tb.service import (LATENCY_MAX, Feeder, Requester, announce, lead_holds, lead_statement,
-                        now_us, reason, set_timing, station, stop_all, wait_until_us)
+from tb.service import (LATENCY_MAX, Feeder, Requester, all_returned, announce, lead_holds,
+                        lead_statement, now_us, reason, set_timing, station, stop_all,
+                        wait_until_us)
 from tb.traffic import share_errors
 
 # One testlist entry per group selects its tests with +sched=<group>
@@ -25,10 +26,6 @@ RATE = 50000
 
 def sched_test(group):
     return cocotb.test(skip=SELECTED not in (None, group))
-
-
-def all_returned(env, descs):
-    return all(env.model.frames[desc.cookie].state == RETURNED for desc in descs)
 
 
 async def finish(env, acs=(BE,)):
