@@ -513,7 +513,9 @@ close or correction that could issue and was passed over in two slots of
 the three classes goes ahead of the others in the next, a correction
 before a close. A correction at the head of its queue that can issue is
 therefore issued within six slots (12 cycles), and a close within eight
-(16 cycles).
+(16 cycles). Slots in which it cannot issue are not counted, and no job
+issues while the TIM queue or the expired-head queue of the scheduler has
+fewer than three free entries of its eight (section 5.3).
 
 The stages of a job are listed below.
 
@@ -555,6 +557,102 @@ step, and with no other job waiting the next list's head is presented within
 The TWT sweep (``aud_atf_cfg``) visits one station per cycle, so a pass takes
 max(``NUM_STA``, 8) cycles plus one per commit. A start k intervals behind
 catches up in about log2(k) + 1 visits, at most 32.
+
+5.3 Close latency
+-----------------
+
+A close travels from the lane's close queue (four entries) through the
+builder's close register and the scheduler's close queue (two entries) to
+one job, whose stage 5 takes the station out of the taken state and places
+it again. The lane queues the close of a batch with MPDUs when the airtime
+result returns. It queues the zero close of an empty batch, a skipped queue
+or a dropped candidate at once, and never later than the last beat of the
+request's answer. The bound below counts from the batch's last MPDU beat, or
+for a zero close from the last beat of the answer, to stage 5 of the close
+job. It was derived by reading the RTL and has not been measured. Only the
+part from the close handshake to the presented head has a measured figure
+(``close_releases_swap``, section 5.2).
+
+The waits are listed in the table below. A slot is an even cycle in which a
+job can issue.
+
+.. list-table:: Close waits
+   :header-rows: 1
+   :widths: 34 12 54
+
+   * - Wait
+     - Cycles
+     - Set by
+   * - Airtime result of a batch with MPDUs
+     - 10
+     - The stream reports its close one cycle after it queues the last beat,
+       so no later than that beat. The airtime operation is granted within
+       three cycles by the three-lane round robin of ``aud_rcp``, and its
+       result follows ``RES_LATENCY`` (7) cycles later. The result queues
+       the close in its own cycle.
+   * - Lane queue to the scheduler's close queue
+     - 3
+     - Lane queue count, builder close register
+   * - First close at the head of the scheduler's queue
+     - 27
+     - Eight slots (scan, refill, scan, refill, scan, correction, scan,
+       close), plus one held slot for each take on its ring
+   * - Each further close, up to 11 ahead of this one and then this one
+     - 28 each
+     - As above, with the head reloaded in the cycle after each issue
+   * - Refresh scans of closing stations
+     - 6
+     - One station is re-evaluated every 128 cycles, at most three times in
+       the wait, and each such scan can take the slot before a close of its
+       station
+   * - Job stages 0 to 5
+     - 5
+     - Ring-update pipeline
+   * - Total, batch with MPDUs
+     - 359
+     - 10 + 3 + 27 + 11 x 28 + 6 + 5
+   * - Total, zero close
+     - 349
+     - Without the airtime result
+
+At most eleven closes are ahead. Up to three are in the builder register and
+the scheduler queue, and up to two are in the lane's own queue, because a
+lane takes a candidate only while its queue holds at most one close and the
+previous batch's airtime close can follow the take. The builder's round
+robin then grants each other lane at most once before each of the lane's
+three grants. A take holds the closes of its ring for one slot, until it is
+applied on the next even cycle. While a close waits at the head its lane
+takes at most six times, because four more closes fill the room behind it,
+the lane takes only with at most one close in its own queue, and at most two
+of its takes can still be without a queued close. The radios' MPDU and
+completion ports and the egress port take no part in the bound.
+
+The bound holds under the three conditions below, which the scheduler does
+not enforce.
+
+* No job waits for room in the side queues. The TIM queue drains one radio
+  per cycle and the expired-head queue one TID per cycle, and each job adds
+  at most one record to each. When every job leaves an expired-head record of
+  eight TIDs, jobs issue once per 8 cycles and the twelve closes with their
+  96 jobs take up to 1,054 cycles in all. No records are made while every
+  AC's ``LIFETIME`` is 0 and no station is asleep.
+* No job of the closing station issues in the slot before the close could
+  issue. The close is passed over in that slot and the slot is not counted,
+  so each such job adds one slot. Jobs of a station follow its own events
+  (queue and busy events, completions, commits, TWT period edges), the
+  refresh scan counted above, and refills and closes on other rings where it
+  is linked. A station enabled on one radio and backlogged on one AC is
+  linked on its own ring only.
+* No take is left waiting for a refill. A take is applied only while its
+  ring knows the station behind it. When a job unlinks that station in the
+  odd cycle between the take and the next even cycle, the take and the
+  closes of its ring wait for a refill of that ring, which goes behind the
+  refills of the other eleven rings, and a further unlink can repeat the
+  wait. This needs a front station to stop being servable while it is not
+  taken, which does not happen while every station is enabled on one radio,
+  no commit is made and every ``LIFETIME`` is 0.
+
+Outside these conditions the close has no fixed bound.
 
 6. Flow control and progress
 ============================
