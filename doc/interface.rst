@@ -775,7 +775,13 @@ station that is not presented yet, for example just after a swap or a burst
 of events, the lane waits for it. A request is therefore answered
 ``NO_STATION`` only when no station was servable on the ring at the request,
 one became servable less than the settle bound (section 7.6) before it, or the
-only servable one was still taken by the lane's previous batch.
+only servable one was still taken by the lane's previous batch, which holds it
+until its close, at most 359 cycles after that batch's last beat (for an empty
+batch or a dropped candidate, after the last beat of that request's answer)
+while every AC's ``LIFETIME`` is 0, no station is asleep, every station is
+enabled on one radio and backlogged on one AC, and no commit, descriptor or
+completion reaches the block in that time. Outside these conditions the close
+has no fixed bound.
 
 Which servable station a radio gets is the scheduler's choice, and a
 testbench must not predict it beyond the rules above. Two radios never have
