@@ -292,12 +292,6 @@ pattern.
   only, which meets the clock by 48 ps on this RTL with the reset timed.
 - One mutant is waived on an argument and two are proved equivalent
   (`doc/mutants.rst`).
-- The free-block list sends a freed block to its RAM FIFO when a refill
-  lands in the same cycle, as the receive engine's free lists did before a
-  simulation found a port waiting four cycles for an offer there. The same
-  wait is possible in `aud_buf_free` when its cache runs dry, and would fire
-  its `a_free_offered` assertion. This was found by reading the code, and no
-  test or proof of Aoudad-TM has shown it.
 - The RTL changes made after release 1.0 have not been laid out, and
   `make pnr`, `make gate` and `make soak` have not been run on them.
   `make pnr` now also runs the platform's KLayout DRC deck on each unit and
@@ -318,8 +312,21 @@ pattern.
   `LIFETIME` was 0 is not renewed, so once `LIFETIME` is set again, marks
   behind such a head can wait up to one wrap of the time stamp (about 67
   seconds). Data enqueued during a sweep's read can cause one open with
-  nothing to mark (`doc/design.rst`, section 2.8). Both were found by
-  reading the code, and no test shows them.
+  nothing to mark (`doc/design.rst`, section 2.8), and so can a pass that
+  finds a lossless head with no floor and only young frames behind it.
+- A forced visit of the aging sweep, which a lane's skip of a marked head
+  asks for, opens its queue whenever the queue is backlogged, because the
+  queue state holds no mark to check. It opens a queue with nothing to
+  release or mark when the head changed after the skip: a second lane's skip
+  of the same head whose visit is delayed past the first visit's release, an
+  empty snapshot skipped while a frame is enqueued, an overdue head skipped
+  before `LIFETIME` is raised, or a marked head flushed by a delete. Each
+  such open commits nothing and sends one empty record, and keeps that
+  station-TID off the rings until then. A mend needs the mark of both heads
+  in the queue state and in the sweep's commit.
+- The aging sweep cases of the two items above were found by reading the code. A unit
+  test of the skip race did not reproduce it in three runs, and no test
+  shows the others.
 - `aud_atf.sv` and `aud_atf_ring.sv` hold about 750 lines of logic each,
   past the 600 at which the house style splits a module.
 
