@@ -590,3 +590,44 @@ Entry                             Sections    Checks and expected values
                                               reset values after; a transfer on every port in
                                               the first cycle after the reset
 ================================  ==========  ===================================================
+
+11. Settle bound during aging waves
+===================================
+
+``dv/top/test_top_settle_aging.py`` checks the settle bound of section 7.6
+while the aging sweep marks the head frames of many queues as withheld, one
+data frame on every TID of all stations but the top 16, on radio 0. Probe
+stations sit on rings that hold no other station: twelve on radio 1, three
+per AC, each given one management frame on an empty queue in turn, and one
+on radio 2 with management frames queued, put to sleep and woken in turn.
+Every request of radios 1 and 2 from 64 + 4 x ``NUM_STA`` + 64 + 8 cycles
+after an enqueue, or 4 x ``NUM_STA`` + 64 + 8 cycles after a wake commit,
+must give the probe station a batch. A request 4 x ``NUM_STA`` + 64 + 8
+cycles after a sleep commit must give none, and the sleeper's TIM bit must
+follow each commit within 4 x ``NUM_STA`` + 64 cycles. Requests and TIM
+reads come every 1/16 of the bound, so the test prints the largest delay
+from each event to the first answer that shows it. Every frame of a wave
+must come back ``EXPIRED``.
+
+The settings of the two entries, fixed before their first run, are listed
+below.
+
+=======================  ==================================================================
+Entry                    Settings and reasons
+=======================  ==================================================================
+``top_settle_aging``     ``NUM_STA`` 1,024, 1,008 wave stations (8,064 head frames),
+                         ``LIFETIME`` 1 on every AC, ``TICK_DIV`` 352. The lead of 64 us
+                         is then 22,528 cycles, more than an aging pass with no queue
+                         opened (16,384) plus the settle bound (4,160), so every head is
+                         marked withheld in one pass before it expires. One wave, because
+                         the wait of about one time unit before it sets the run time.
+``top_settle_aging_64``  ``NUM_STA`` 64, 48 wave stations (384 head frames), ``TICK_DIV``
+                         24 (lead 1,536 cycles against 1,024 plus 320). Six waves: heads
+                         withheld by time with ``LIFETIME`` 1, by a commit of ``LIFETIME``
+                         1 on every AC 2 us into the lead, and by such a commit 64 us
+                         after the heads have expired, each twice.
+=======================  ==================================================================
+
+Each wave is admitted within one time unit. Between waves no data frame is
+held, and ``TICK_DIV`` is 1 until the end of a time unit is near, to keep
+the run short.

@@ -226,6 +226,17 @@ TESTS += [
 ]
 
 # ============================================================================
+# Settle bound while many head frames become withheld
+# ============================================================================
+
+TESTS += [
+    top_test("top_settle_aging", "test_top_settle_aging", seed=94, timeout=900,
+             plusargs=("+settle=1024",)),
+    top_test("top_settle_aging_64", "test_top_settle_aging", seed=95, timeout=600,
+             plusargs=("+settle=64",)),
+]
+
+# ============================================================================
 # Airtime shares at deployment frame lengths
 # ============================================================================
 
