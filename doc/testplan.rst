@@ -606,8 +606,12 @@ must give the probe station a batch. A request 4 x ``NUM_STA`` + 64 + 8
 cycles after a sleep commit must give none, and the sleeper's TIM bit must
 follow each commit within 4 x ``NUM_STA`` + 64 cycles. Requests and TIM
 reads come every 1/16 of the bound, so the test prints the largest delay
-from each event to the first answer that shows it. Every frame of a wave
-must come back ``EXPIRED``.
+from each event to the first answer that shows it. In the waves whose heads
+are withheld before they expire, radio 0 asks once on every AC
+16 x ``NUM_STA`` + 4 x ``NUM_STA`` + 64 + 8 cycles after the wave begins,
+when every head has been marked in one aging pass and settled, and each
+answer must be ``NO_STATION``. Every frame of a wave must come back
+``EXPIRED``.
 
 The settings of the two entries, fixed before their first run, are listed
 below.

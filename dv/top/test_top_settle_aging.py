@@ -122,6 +122,7 @@ class Wave:
     start: int
     frames: list
     end: int = None
+    asked: list = field(default_factory=list)
 
 
 # ============================================================================
@@ -245,7 +246,8 @@ class Probes:
                 answer = await port.request(ac, TXOP)
         else:
             answer = await port.request(ac, TXOP)
-        self.forget_no_station(radio)
+        if radio != 0:
+            self.forget_no_station(radio)
         return answer
 
     async def poll(self, probe, radio, ac, first=1):
@@ -323,6 +325,19 @@ class Probes:
                               f" {request_cycle - origin} cycles after the commit that put"
                               f" station {self.sleeper} to sleep")
             await self.complete(2, batch)
+
+    async def rings_cleared(self, wave):
+        """Radio 0 asks on every AC once every head of the wave is withheld and settled."""
+        await self.until(wave.start + SWEEP_READ * self.row.num_sta + self.wake_bound)
+        for ac in ACS:
+            request_cycle, beats, batch = await self.ask(0, ac)
+            wave.asked.append((request_cycle - wave.start, REASON_NAME[reason(beats)]))
+            if batch is not None:
+                self.wrong.append(f"{wave.kind} wave: radio 0 AC {ac} gave station {batch.sta}"
+                                  f" TID {batch.tid} a batch {request_cycle - wave.start}"
+                                  f" cycles after the wave began, when every head of the"
+                                  f" wave was withheld and settled")
+                await self.complete(0, batch)
 
     async def sleep_loop(self):
         env = self.env
@@ -406,6 +421,9 @@ async def run_wave(env, row, probes, kind, wave_stations):
     await wait_until_us(env, start_us, row.tick_div)
     start = env.cycle if kind == "time" else await set_lifetime(env, 1)
     wave = Wave(kind, start, frames)
+    cleared = None
+    if kind != "commit_expired":
+        cleared = cocotb.start_soon(probes.rings_cleared(wave))
 
     # Every frame of the wave released within two aging passes of its expiry
     queues = len(frames)
@@ -416,6 +434,8 @@ async def run_wave(env, row, probes, kind, wave_stations):
                                   f" after it began"
         await env.wait_cycles(200)
     wave.end = max(env.model.frames[desc.cookie].returned_cycle for desc in frames)
+    if cleared is not None:
+        await cleared
     await probes.stop()
     return wave
 
@@ -444,6 +464,8 @@ def report(env, row, probes, waves):
         rows.append((f"{wave.kind} wave at cycle {wave.start}",
                      f"{len(wave.frames)} frames returned {min(cycles)} to {max(cycles)}"
                      f" cycles after, statuses {sorted(statuses)}"))
+        if wave.asked:
+            rows.append((f"{wave.kind} wave, radio 0 (cycles after, answer)", wave.asked))
     kinds = sorted({probe.kind for probe in probes.probes})
     for kind in kinds:
         chosen = [probe for probe in probes.probes if probe.kind == kind]
@@ -510,11 +532,11 @@ async def settle_during_aging(dut, row_name):
                                     if (sta, ac) in env.touched])
 
     # Checks, the bound last
+    assert not probes.wrong, "; ".join(probes.wrong[:6])
     expired = [desc for wave in waves for desc in wave.frames
                if env.model.frames[desc.cookie].status != EXPIRED]
     assert not expired, f"{len(expired)} wave frames not returned EXPIRED, first" \
                         f" {env.model.frames[expired[0].cookie]}"
-    assert not probes.wrong, "; ".join(probes.wrong[:6])
     parts = misses(probes)
     assert not parts, "settle bound missed: " + "; ".join(parts)
 
