@@ -251,7 +251,7 @@ class Probes:
         return answer
 
     async def poll(self, probe, radio, ac, first=1):
-        """Requests until the probe station gets a batch; every NO_STATION past the bound is late."""
+        """Requests until the probe station gets a batch, noting each NO_STATION past the bound."""
         for offset in self.offsets(probe.bound, first):
             await self.until(probe.origin + offset)
             request_cycle, beats, batch = await self.ask(radio, ac)
