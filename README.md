@@ -322,13 +322,6 @@ pattern.
   reading the code, and no test shows them.
 - `aud_atf.sv` and `aud_atf_ring.sv` hold about 750 lines of logic each,
   past the 600 at which the house style splits a module.
-- Admission takes a descriptor only while its enqueue, release and counter
-  queues all have room for it and for every descriptor ahead of it, although
-  an admitted descriptor never uses the release queue and an invalid one uses
-  only that queue. Egress backpressure therefore holds valid descriptors too,
-  against section 6 of `doc/design.rst`. With the release port held and eight
-  INVALID records waiting, a valid management descriptor with every block free
-  was held for the whole 200-cycle hold (`ing_release_held`, `make test`).
 
 ## Aoudad-RX
 
