@@ -275,7 +275,7 @@ class Queue:
         self.busy_until = -FOREVER
         self.last_batch = None
         self.bar_deferred = False
-        self.bar_owed = False    # a deferred request that must still be issued (section 6.4)
+        self.bar_owed = []       # completions whose deferred request must still be issued
         self.takes = []          # (request, header, last beat cycle, radio) of every batch
 
     def window_start(self, without=()):
@@ -1369,7 +1369,8 @@ class Model:
             entry = (batch.radio, batch.sta, batch.tid, queue.window_start())
             if waiting >= 2:
                 queue.bar_deferred = True
-                queue.bar_owed = queue.bar_owed or bool(certain and not unsure)
+                if certain and not unsure:
+                    queue.bar_owed.append(batch)
                 self.bars_optional.append(entry)
             elif certain and not unsure:
                 self.bars_expected.append(entry)
@@ -1444,6 +1445,13 @@ class Model:
                     queue.retries.sort(key=lambda other: other.send_key)
                     frame.state = RETRY
                     self._recount(frame)
+                    # Kept at the new limit, so a request waiting for this
+                    # completion is owed only for another frame at the limit
+                    if not any(other.state == RELEASING and other.expect == {RETRY_LIMIT} or
+                               other.state == RETURNED and other.status == RETRY_LIMIT
+                               for other in failed):
+                        queue.bar_owed = [owing for owing in queue.bar_owed
+                                          if owing is not batch]
                     if request in self.bars_expected:
                         self.bars_expected.remove(request)
                         self.bars_optional.append(request)
@@ -1464,7 +1472,7 @@ class Model:
         if deferred:
             queue.bar_deferred = False
         if queue is not None:
-            queue.bar_owed = False
+            queue.bar_owed = []
         for pending in (self.bars_expected, self.bars_optional):
             if entry in pending:
                 pending.remove(entry)
@@ -1530,7 +1538,7 @@ class Model:
                 self._recount(frame)
         for tid in range(8):
             queue = self.queue(sta, tid)
-            queue.bar_owed = False
+            queue.bar_owed = []
             queue.fresh.clear()
             queue.retries.clear()
             queue.next_sn = 0
