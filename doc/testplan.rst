@@ -179,7 +179,8 @@ BlockAckReq (6.4)              ``bat_unit`` (``retry_limit_and_bar``),         `
                                (``expired_retry_bar_lane``,
                                ``expired_retry_bar_sweep``),
                                ``top_stress_directed``
-                               (``retry_limit_raised_at_completion``)
+                               (``retry_limit_raised_at_completion``,
+                               ``retry_limit_raised_with_requests_waiting``)
 Airtime correction (6.5)       ``rcp_unit`` (``airtime_accuracy``),            ``c_rate_in_flight``
                                ``top_target_airtime``, ``top_corners``
                                (``rate_update_in_flight``)

@@ -9,9 +9,9 @@ from dataclasses import replace
 import cocotb
 from cocotb.triggers import Timer
 
-from model.aud_model import APB_SLACK, StationConfig
-from model.records import (BE, BK, DATA, DROPPED, EXPIRED, INVALID, MGMT, N_RADIO,
-                           STATUS_NAME, VI, VO)
+from model.aud_model import APB_SLACK, RETURNED, StationConfig
+from model.records import (BE, BK, DATA, DROPPED, EXPIRED, INVALID, MGMT, N_RADIO, OK,
+                           RETRY_LIMIT, STATUS_NAME, VI, VO)
 from tb import regs
 from tb.env import CLOCK_NS, start_env
 from tb.stress import Settings, Stress, trace_queue
@@ -590,6 +590,83 @@ async def failed_completion_behind_held_walk(dut):
         radio.configure(acs=(BE,), txop=(60000, 60000), loss=0.0)
         radio.start()
     await env.drain(limit=200000)
+    await env.check_quiescent()
+
+
+@stress_test("directed")
+async def retry_limit_raised_with_requests_waiting(dut):
+    """A retry limit raised before the block takes a failed completion leaves nothing owed.
+
+    RETRY_LIMIT 1 on BE. Stations 1 and 2 each lose one frame on radio 0,
+    whose i_bar_ready is low, so their two BlockAckReq requests fill the
+    radio. Station 4 then gets a batch of 300 frames and station 3 a batch of
+    one, both on radio 0. With the egress port stalled, every frame of
+    station 4 is acknowledged and station 3 loses its frame, which meets the
+    limit in force when its completion is queued. The limit goes to 3 while
+    the walk of station 4 is held, so the block applies 3, keeps the frame of
+    station 3 and owes no request for it (sections 6.2 and 6.4).
+    """
+    env = await start_env(dut, watchdog_cycles=400000)
+    await env.configure_ac(BE, retry=1, lifetime=0)
+    for sta in (1, 2, 3):
+        await env.configure_station(sta, StationConfig(enable=True, radios=0b001,
+                                                       max_bytes=1 << 20, max_mpdus=16))
+    await env.configure_station(4, StationConfig(enable=True, radios=0b001, max_bytes=1 << 20,
+                                                 max_mpdus=1024, win=(2,) * 8))
+    for sta in (1, 2, 3, 4):
+        await env.set_rates(sta, 20000)
+    radio = env.radios[0]
+    radio.bar.pause = True
+
+    # Two requests fill the radio
+    for sta in (1, 2):
+        env.send(sta, 0, 200)
+    await env.ingress_idle()
+    await env.cycles(80)
+    for _ in range(2):
+        _, _, batch = await radio.request_batch(BE, 60000)
+        radio.complete(batch, bitmap=[])
+        await radio.accepted(batch)
+    await env.cycles(2000)
+    limited = sorted(frame.desc.sta for frame in env.model.frames.values()
+                     if frame.state == RETURNED and frame.status == RETRY_LIMIT)
+    assert limited == [1, 2], f"RETRY_LIMIT returns of stations {limited}, 1 and 2 expected"
+
+    # Station 3 fails behind the held walk of station 4
+    for _ in range(HELD_FRAMES):
+        env.send(4, 0, 100)
+    env.send(3, 0, 200)
+    await env.ingress_idle()
+    await env.cycles(80)
+    batches = {}
+    for _ in range(2):
+        _, _, batch = await radio.request_batch(BE, 60000)
+        batches[batch.sta] = batch
+    assert sorted(batches) == [3, 4], f"batches of stations {sorted(batches)}, 3 and 4 expected"
+    env.backpressure(egress=1.0)
+    radio.complete(batches[4], lost=set())
+    radio.complete(batches[3], bitmap=[])
+    await env.cycles(200)
+    await env.configure_ac(BE, retry=3)
+    await env.cycles(200)
+    out_early = env.model.returned
+    assert out_early == 2, f"{out_early} records out with the egress port stalled, 2 expected"
+
+    env.backpressure()
+    radio.bar.pause = False
+    radio.configure(acs=(BE,), txop=(60000, 60000), loss=0.0)
+    radio.start()
+    await env.drain(limit=200000)
+    frame = next(frame for frame in env.model.frames.values() if frame.desc.sta == 3)
+    requests = sorted((sta, tid) for index, sta, tid, _, _ in env.model.bars_seen if index == 0)
+    env.report("retry limit raised with requests waiting", [
+        ("records out before the egress port is released", out_early),
+        ("status of the frame of station 3", STATUS_NAME[frame.status]),
+        ("BlockAckReq requests on radio 0 (sta, tid)", requests),
+    ])
+    assert frame.status == OK, f"frame of station 3 {STATUS_NAME[frame.status]}, OK expected"
+    assert requests == [(1, 0), (2, 0)], f"BlockAckReq requests {requests}, stations 1 and 2" \
+                                         f" expected"
     await env.check_quiescent()
 
 
