@@ -531,6 +531,9 @@ HELD_FRAMES = 300
 HELD_WAIT   = 30000
 HELD_GAP    = 200
 
+# Request owed after a delete
+BAR_AFTER_DELETE_WAIT = 3000
+
 
 @stress_test("held_walk")
 async def failed_completion_behind_held_walk(dut):
@@ -667,6 +670,60 @@ async def retry_limit_raised_with_requests_waiting(dut):
     assert frame.status == OK, f"frame of station 3 {STATUS_NAME[frame.status]}, OK expected"
     assert requests == [(1, 0), (2, 0)], f"BlockAckReq requests {requests}, stations 1 and 2" \
                                          f" expected"
+    await env.check_quiescent()
+
+
+@stress_test("bar_after_delete")
+async def bar_after_delete_on_new_radio(dut):
+    """A request owed after a delete goes to the radio of the queue's new batch.
+
+    RETRY_LIMIT 1 on BE and i_bar_ready[0] low. Stations 1 to 3 on radio 0
+    each lose one frame, so the request of station 3 waits for radio 0.
+    Station 3 is deleted, which drops that request, and is enabled again on
+    radio 1 only. Its next frame fails on radio 1, so one request is owed on
+    radio 1, which has room (section 6.4). It must come while radio 0 is
+    still stalled.
+    """
+    env = await start_env(dut, watchdog_cycles=400000)
+    await env.configure_ac(BE, retry=1)
+    for sta in (1, 2, 3):
+        await env.configure_station(sta, StationConfig(enable=True, radios=0b001,
+                                                       max_bytes=1 << 20, max_mpdus=8))
+        await env.set_rates(sta, 20000)
+    radio = env.radios[0]
+    radio.bar.pause = True
+    for sta in (1, 2, 3):
+        env.send(sta, 0, 200)
+    await env.ingress_idle()
+    await env.cycles(80)
+    for _ in range(3):
+        _, _, batch = await radio.request_batch(BE, 60000)
+        radio.complete(batch, bitmap=[])
+        await radio.accepted(batch)
+    await env.cycles(2000)
+
+    # Delete, then the same queue on radio 1
+    await env.delete_station(3)
+    await env.wait_delete(3)
+    await env.configure_station(3, StationConfig(enable=True, radios=0b010, max_bytes=1 << 20,
+                                                 max_mpdus=8))
+    await env.cycles(80)
+    env.send(3, 0, 200)
+    await env.ingress_idle()
+    await env.cycles(80)
+    _, _, batch = await env.radios[1].request_batch(BE, 60000)
+    assert batch is not None and batch.sta == 3, "no batch of station 3 on radio 1"
+    env.radios[1].complete(batch, bitmap=[])
+    await env.radios[1].accepted(batch)
+    await env.cycles(BAR_AFTER_DELETE_WAIT)
+    on_radio1 = [entry for entry in env.model.bars_seen if entry[0] == 1]
+
+    radio.bar.pause = False
+    await env.wait_cycles(BAR_AFTER_DELETE_WAIT)
+    env.report("request owed after a delete", [
+        ("requests on radio 1 with radio 0 stalled", on_radio1),
+        ("every request (radio, sta, tid, ssn, cycle)", env.model.bars_seen),
+    ])
     await env.check_quiescent()
 
 
