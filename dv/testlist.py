@@ -117,6 +117,7 @@ TESTS += [
     Test("ing_unit_random_init", "aud_ing", ("rtl/aud_ing.f",), ("unit.ing.test_aud_ing",),
          seed=2, random_init=True),
     Test("ing_no_free_block", "aud_ing", ("rtl/aud_ing.f",), ("unit.ing.test_aud_ing_nofree",)),
+    Test("ing_release_held", "aud_ing", ("rtl/aud_ing.f",), ("unit.ing.test_aud_ing_egress",)),
 ]
 
 TESTS += [
@@ -306,6 +307,13 @@ TESTS += [
              plusargs=("+stress=held_walk",)),
     top_test("top_stress_delete_traffic", "test_top_stress", seed=93, timeout=900,
              plusargs=("+stress=delete_traffic",)),
+    top_test("top_stress_bar_after_delete", "test_top_stress", seed=94, timeout=600,
+             plusargs=("+stress=bar_after_delete",),
+             known_issue="a queue deleted while its BlockAckReq request waits stays linked on "
+                         "that radio's stack, so its next request waits there too instead of "
+                         "going to the radio of its new batch",
+             known_failure=r"^BlockAckReq requests never seen \(radio, sta, tid, ssn\): "
+                           r"\[\(1, 3, 0, 1\)\]$"),
 ]
 
 # ============================================================================
