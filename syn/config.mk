@@ -73,7 +73,7 @@ export PRE_CTS_TCL                      = $(RESET_TIMING_TCL)
 # Hold repair
 # ============================================================================
 
-export POST_CTS_TCL                     = $(AUD_ROOT)/syn/hold_repair.tcl
+export POST_CTS_TCL                     = $(AUD_ROOT)/syn/post_cts.tcl
 
 # ============================================================================
 # Reports
