@@ -186,15 +186,27 @@ is not yet stored always belongs to the open that the flag marks. The bitmap
 buffer stays allocated and ``ba_tready`` stays low during the hold.
 
 A walk end that owes a BlockAckReq pushes it into its radio's two-entry queue.
-When that queue is full or requests already wait, the queue is pushed on a
-stack of its radio instead, linked through the ``below`` field of the window
-entries, so each radio needs only its top and a flag in flops and every
-station-TID fits. A pop is issued into the window pipeline when the radio's
+When that queue is full or requests are already owed on the radio, the
+request waits on a stack of its radio instead. The stacks are linked through
+the window entries, so each radio needs only its top and a flag in flops and
+every station-TID fits. An entry holds one link (``listed``, ``bottom`` and
+``below``) for each radio, and ``bar_radio`` names the stack that holds the
+owed request. A request owed again while one waits is merged into it and
+keeps its radio. A pop is issued into the window pipeline when the radio's
 queue has room, no pop of that radio is in flight and no walk end is in the
 pipeline, so no push moves the top under a pop and the room checked at issue
 is still there two cycles later. The pop reads the window entry and sends the
-request with the window start in force, or nothing when a flush has cleared the
-owed flag since.
+request with the window start in force when the request is owed on that
+radio, and otherwise sends nothing.
+
+A flush clears the owed request, but a singly linked stack cannot unlink an
+entry below its top, so the queue stays linked until it is popped. Each radio
+therefore counts its owed requests in flops, and a new request goes straight
+into the radio's queue when that queue has room and the count is zero, even
+with links left by flushes on the stack. A new request that must wait reuses
+the queue's link on its radio when one is left, and is pushed otherwise.
+Because an entry has a link for every radio, a queue left on the stacks of
+stalled radios still waits for the radio of its last batch.
 
 2.7 Candidates, close and deficits
 ----------------------------------
@@ -385,9 +397,9 @@ arrays are listed below.
      - 1R1W
      - Read-modify-write, +1 per admit and -n per release segment
    * - aud_bat
-     - Window state, 8,192 entries
+     - Window state, 8,192 x 159
      - 1R1W
-     - Window start, next SN, busy, BlockAckReq pending with its link on the
+     - Window start, next SN, busy, BlockAckReq pending with a link on each
        radio's stack of waiting requests, and the batch record
    * - aud_atf
      - Ring entries, 12 x 1,024 x 56, and ring links, 12 x 2 x 1,024 x 10

@@ -22,22 +22,23 @@ package aud_bat_pkg;
   // ==========================================================================
 
   typedef struct packed {
-    logic               busy;
-    logic               inflight;    // batch record stored, no completion yet
-    logic               pending;     // BlockAckReq owed
-    logic               listed;      // on its radio's stack of waiting requests
-    logic               bottom;      // last on that stack
-    queue_t             below;       // next on that stack
-    logic [RADIO_W-1:0] last_radio;  // radio of the last batch with MPDUs
-    logic [SN_W-1:0]    ssn;
-    logic [SN_W-1:0]    next_sn;
-    logic [RADIO_W-1:0] radio;
-    logic [TAG_W-1:0]   tag;
-    logic [EXP_W-1:0]   expired;
-    logic [MPDUN_W-1:0] retries;
-    logic [MPDUN_W-1:0] fresh;
-    logic [SN_W-1:0]    first_sn;
-    logic [AIR_W-1:0]   estimate;
+    logic                 busy;
+    logic                 inflight;    // batch record stored, no completion yet
+    logic                 pending;     // BlockAckReq owed
+    logic [RADIO_W-1:0]   bar_radio;   // stack that holds the owed request
+    logic [N_RADIO-1:0]   listed;      // on each radio's stack, owed or left by a flush
+    logic [N_RADIO-1:0]   bottom;      // last on that stack
+    queue_t [N_RADIO-1:0] below;       // next on that stack
+    logic [RADIO_W-1:0]   last_radio;  // radio of the last batch with MPDUs
+    logic [SN_W-1:0]      ssn;
+    logic [SN_W-1:0]      next_sn;
+    logic [RADIO_W-1:0]   radio;
+    logic [TAG_W-1:0]     tag;
+    logic [EXP_W-1:0]     expired;
+    logic [MPDUN_W-1:0]   retries;
+    logic [MPDUN_W-1:0]   fresh;
+    logic [SN_W-1:0]      first_sn;
+    logic [AIR_W-1:0]     estimate;
   } win_entry_t;
 
   localparam int ENTRY_BITS = $bits(win_entry_t);

@@ -392,6 +392,11 @@ module aud_bat_win
   logic       [N_RADIO-1:0] bar_push;
   logic       [N_RADIO-1:0] stack_push;
   logic                     stack_pop;
+  logic       [N_RADIO-1:0] owed_add;
+  logic       [N_RADIO-1:0] owed_drop;
+  logic       [N_RADIO-1:0] owed_some;
+  logic       [RADIO_W-1:0] bar_radio;
+  logic       [RADIO_W-1:0] pop_radio;
   bar_t                     bar_data;
   logic       [ WINC_W-1:0] win_code;
 
@@ -417,6 +422,10 @@ module aud_bat_win
     bar_data    = '0;
     stack_push  = '0;
     stack_pop   = 1'b0;
+    owed_add    = '0;
+    owed_drop   = '0;
+    bar_radio   = entry.last_radio;
+    pop_radio   = RADIO_W'(s2_r.source);
 
     if (s2_valid_r) begin
       case (s2_r.op)
@@ -455,26 +464,33 @@ module aud_bat_win
           end
         end
 
+        // A flush drops the owed request but cannot unlink the queue, so its
+        // links stay behind and are popped later with nothing to send.
         OP_END: begin
           if (s2_r.end_op.flush) begin
             entry_nxt.ssn      = '0;
             entry_nxt.next_sn  = '0;
             entry_nxt.pending  = 1'b0;
             entry_nxt.inflight = 1'b0;
+            owed_drop          = N_RADIO'(entry.pending) << entry.bar_radio;
           end else begin
             entry_nxt.ssn = s2_r.end_op.ssn_found ? s2_r.end_op.ssn : entry.next_sn;
             bar_pending   = entry.pending || s2_r.end_op.pending;
-            // A request that finds its radio's queue full, or others waiting,
-            // goes on the radio's stack. One already there keeps its place.
+            // A new request waits when its radio's queue is full or other
+            // requests are owed there. An owed one keeps its place and radio.
             for (int r = 0; r < N_RADIO; r++) begin
-              if (bar_pending && !entry.listed && (entry.last_radio == RADIO_W'(r))) begin
-                if (!bar_full[r] && !stack_some_r[r]) begin
+              if (bar_pending && !entry.pending && (bar_radio == RADIO_W'(r))) begin
+                if (!bar_full[r] && !owed_some[r]) begin
                   bar_push[r] = 1'b1;
                 end else begin
-                  stack_push[r]    = 1'b1;
-                  entry_nxt.listed = 1'b1;
-                  entry_nxt.bottom = !stack_some_r[r];
-                  entry_nxt.below  = stack_top_r[r];
+                  owed_add[r]         = 1'b1;
+                  entry_nxt.bar_radio = bar_radio;
+                  if (!entry.listed[r]) begin
+                    stack_push[r]       = 1'b1;
+                    entry_nxt.listed[r] = 1'b1;
+                    entry_nxt.bottom[r] = !stack_some_r[r];
+                    entry_nxt.below[r]  = stack_top_r[r];
+                  end
                 end
               end
             end
@@ -487,15 +503,18 @@ module aud_bat_win
           busy_event     = 1'b1;
         end
 
-        // Room was checked at issue. A flush since the push leaves nothing owed.
+        // Room was checked at issue. A link left by a flush sends nothing.
         OP_BAR: begin
-          entry_nxt.listed  = 1'b0;
-          entry_nxt.pending = 1'b0;
-          stack_pop         = 1'b1;
-          bar_push          = N_RADIO'(entry.pending) << s2_r.source;
-          bar_data.sta      = s2_id.sta;
-          bar_data.tid      = s2_id.tid;
-          bar_data.ssn      = entry.ssn;
+          entry_nxt.listed[pop_radio] = 1'b0;
+          stack_pop                   = 1'b1;
+          if (entry.pending && (entry.bar_radio == pop_radio)) begin
+            entry_nxt.pending    = 1'b0;
+            bar_push[pop_radio]  = 1'b1;
+            owed_drop[pop_radio] = 1'b1;
+          end
+          bar_data.sta = s2_id.sta;
+          bar_data.tid = s2_id.tid;
+          bar_data.ssn = entry.ssn;
         end
 
         default: ;
@@ -566,9 +585,12 @@ module aud_bat_win
   // Waiting requests, one stack per radio, linked through the window entries.
   // A pop is issued only with no walk end in the pipeline, so a push never
   // moves the top under a pop in flight, and the radio's queue has room.
-  logic [N_RADIO-1:0] bar_popping;
-  logic [N_RADIO-1:0] bar_request;
-  logic               end_ahead;
+  localparam int OWED_W = $clog2(N_QUEUE + 1);
+
+  logic [N_RADIO-1:0]             bar_popping;
+  logic [N_RADIO-1:0]             bar_request;
+  logic                           end_ahead;
+  logic [N_RADIO-1:0][OWED_W-1:0] owed_count_r;
 
   assign end_ahead = (s1_valid_r && s1_r.op == OP_END) || (s2_valid_r && s2_r.op == OP_END);
 
@@ -598,7 +620,7 @@ module aud_bat_win
       for (int r = 0; r < N_RADIO; r++) begin
         if (stack_push[r]) begin
           stack_some_r[r] <= 1'b1;
-        end else if (stack_pop && s2_r.source == 2'(r) && entry.bottom) begin
+        end else if (stack_pop && pop_radio == RADIO_W'(r) && entry.bottom[r]) begin
           stack_some_r[r] <= 1'b0;
         end
       end
@@ -609,9 +631,30 @@ module aud_bat_win
     for (int r = 0; r < N_RADIO; r++) begin
       if (stack_push[r]) begin
         stack_top_r[r] <= s2_r.queue;
-      end else if (stack_pop && s2_r.source == 2'(r)) begin
-        stack_top_r[r] <= entry.below;
+      end else if (stack_pop && pop_radio == RADIO_W'(r)) begin
+        stack_top_r[r] <= entry.below[r];
       end
+    end
+  end
+
+  // Owed requests per radio, links left by a flush not counted
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owed_count_r <= '0;
+    end else begin
+      for (int r = 0; r < N_RADIO; r++) begin
+        if (owed_add[r]) begin
+          owed_count_r[r] <= owed_count_r[r] + 1'b1;
+        end else if (owed_drop[r]) begin
+          owed_count_r[r] <= owed_count_r[r] - 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < N_RADIO; r++) begin
+      owed_some[r] = (owed_count_r[r] != '0);
     end
   end
 
@@ -749,19 +792,36 @@ module aud_bat_win
 
   a_bar_pop_top :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      stack_pop |-> entry.listed && stack_some_r[s2_r.source]
-                    && stack_top_r[s2_r.source] == s2_r.queue)
+      stack_pop |-> entry.listed[pop_radio] && stack_some_r[pop_radio]
+                    && stack_top_r[pop_radio] == s2_r.queue)
   else $error("aud_bat_win: pop of queue %0h not on top of its stack", s2_r.queue);
 
   a_bar_push_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      stack_push != '0 |-> !entry.listed && $onehot(stack_push))
-  else $error("aud_bat_win: queue %0h pushed twice", s2_r.queue);
+      stack_push != '0 |-> $onehot(stack_push) && (entry.listed & stack_push) == '0)
+  else $error("aud_bat_win: queue %0h pushed twice on one stack", s2_r.queue);
 
   a_bar_owed_listed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s2_valid_r && entry.pending |-> entry.listed)
+      s2_valid_r && entry.pending |-> entry.listed[entry.bar_radio])
   else $error("aud_bat_win: request owed by queue %0h on no stack", s2_r.queue);
+
+  a_bar_owed_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s2_valid_r && s2_r.op == OP_END && entry.pending |-> (bar_push | owed_add) == '0)
+  else $error("aud_bat_win: queue %0h owes a second request", s2_r.queue);
+
+  for (genvar r = 0; r < N_RADIO; r++) begin : g_owed_check
+    a_owed_count :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (owed_add[r] -> owed_count_r[r] != OWED_W'(N_QUEUE))
+        && (owed_drop[r] -> owed_some[r]) && !(owed_add[r] && owed_drop[r]))
+    else $error("aud_bat_win: owed count of radio %0d out of range", r);
+
+    a_owed_on_stack :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) owed_some[r] |-> stack_some_r[r])
+    else $error("aud_bat_win: requests owed on radio %0d with its stack empty", r);
+  end
 
   a_no_issue_in_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
