@@ -87,6 +87,7 @@ class Bench:
         self.exp_del_done = 0
         self.del_done = 0
         self.counts = dict(released=0, walks=0, opens=0, ing=0, bars=0)
+        self.radio_bars = [0] * N_RADIO
 
         # Agents
         self.ctx_actions = [deque() for _ in range(N_CTX)]
@@ -257,7 +258,10 @@ class Bench:
         inputs["i_corr_ready"] = int(self.chance(self.ready["corr"]))
         inputs["i_cnt_ready"] = int(self.chance(self.ready["cnt"]))
         inputs["i_occ_ready"] = int(self.chance(self.ready["occ"]))
-        inputs["i_bar_ready"] = sum(int(self.chance(self.ready["bar"])) << r
+        bar_ready = self.ready["bar"]
+        if not isinstance(bar_ready, (list, tuple)):
+            bar_ready = [bar_ready] * N_RADIO
+        inputs["i_bar_ready"] = sum(int(self.chance(bar_ready[r])) << r
                                     for r in range(N_RADIO))
 
         # Admission releases
@@ -366,6 +370,7 @@ class Bench:
                     bar = unpack(BAR, bits_of(word, radio * 25, 25))
                     self.blockackreq(radio, bar)
                     self.counts["bars"] += 1
+                    self.radio_bars[radio] += 1
         if int(dut.o_del_done.value):
             self.delete_done()
 
@@ -373,7 +378,6 @@ class Bench:
         if self.exp_bar[radio] and self.exp_bar[radio][0] == bar:
             self.exp_bar[radio].popleft()
             return
-        # A flush can leave a request listed on the radio it waited for
         queue = queue_of(bar["sta"], bar["tid"])
         waiting = self.waiting_radio(queue)
         starts = self.waiting_bar[waiting].get(queue) if waiting is not None else None
@@ -500,6 +504,9 @@ class Bench:
             window.next_sn = 0
             window.pending = False
             window.record = None
+            waiting = self.waiting_radio(queue)
+            if waiting is not None:
+                del self.waiting_bar[waiting][queue]
             state = self.deleting[sta]
             state[1] += 1
             if state[1] == N_TID:
