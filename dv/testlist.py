@@ -308,12 +308,7 @@ TESTS += [
     top_test("top_stress_delete_traffic", "test_top_stress", seed=93, timeout=900,
              plusargs=("+stress=delete_traffic",)),
     top_test("top_stress_bar_after_delete", "test_top_stress", seed=94, timeout=600,
-             plusargs=("+stress=bar_after_delete",),
-             known_issue="a queue deleted while its BlockAckReq request waits stays linked on "
-                         "that radio's stack, so its next request waits there too instead of "
-                         "going to the radio of its new batch",
-             known_failure=r"^BlockAckReq requests never seen \(radio, sta, tid, ssn\): "
-                           r"\[\(1, 3, 0, 1\)\]$"),
+             plusargs=("+stress=bar_after_delete",)),
 ]
 
 # ============================================================================

@@ -265,13 +265,6 @@ pattern.
   held up to 67,000 cycles, with their queues not servable meanwhile. No bound
   of the specification applies, and `top_stress_delete_traffic` checks that a
   delete under steady traffic ends (5,186 cycles).
-- A queue deleted while its BlockAckReq request waits on a radio's stack stays
-  linked there, because the flush clears the request but a stack cannot
-  unlink an entry below its top. A request the queue owes after it is enabled
-  again then waits on that old stack, not on the radio of its new batch
-  (section 6.4 of `doc/interface.rst`). In `top_stress_bar_after_delete`, run
-  by `make test`, radio 1 gets no request in 3,000 cycles while radio 0 is
-  stalled, and the request leaves on radio 0 once it takes requests again.
 - An aging sweep visit releases at most 64 frames, and overdue frames marked
   behind them are read again at every visit until they reach the head, so a
   queue of many overdue frames behind a management frame lengthens every pass
