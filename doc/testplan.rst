@@ -175,12 +175,14 @@ Frame results (6.2)            ``bat_unit`` (``complete_and_window``),         `
 Window start (6.3)             ``bat_unit`` (``retries_cut_then_loss``),
                                ``top_review`` (``dr07_cut_in_retries``)
 BlockAckReq (6.4)              ``bat_unit`` (``retry_limit_and_bar``),         ``c_retry_limit_bar``,
-                               ``top_plan_cases``                              ``c_status_retry_limit``
+                               ``bat_bar_waiting``, ``top_plan_cases``         ``c_status_retry_limit``
                                (``expired_retry_bar_lane``,
                                ``expired_retry_bar_sweep``),
                                ``top_stress_directed``
                                (``retry_limit_raised_at_completion``,
-                               ``retry_limit_raised_with_requests_waiting``)
+                               ``retry_limit_raised_with_requests_waiting``),
+                               ``top_stress_bar_after_delete``,
+                               ``top_defect_bar_deferred``
 Airtime correction (6.5)       ``rcp_unit`` (``airtime_accuracy``),            ``c_rate_in_flight``
                                ``top_target_airtime``, ``top_corners``
                                (``rate_update_in_flight``)
