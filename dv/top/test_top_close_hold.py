@@ -11,7 +11,7 @@ from cocotb.triggers import ClockCycles, Timer
 
 from model.aud_model import RELEASING, RETURNED
 from model.records import AC_TIDS, BE, BK, DATA, EAPOL, MGMT, N_RADIO, NO_STATION, \
-    REASON_NAME, VI
+    REASON_NAME, VI, VO
 from tb.env import CLOCK_NS, start_env
 from tb.service import announce, settle_bound, station
 
@@ -29,6 +29,7 @@ CLOSE_BOUND = None
 
 TICK_DIV      = 2       # 1 TU = 2,048 cycles, so that lifetimes run out within the run
 LIFETIMES     = {BK: 2, VI: 3}
+UNAGED_TIDS   = AC_TIDS[BE] + AC_TIDS[VO]
 RADIO         = 0
 AC            = BE
 TIDS          = AC_TIDS[BE]
@@ -46,6 +47,7 @@ OTHER_LENGTHS = (40, 1500)
 LOSSLESS      = 0.05
 OTHER_RATES   = (2000, 20000)
 SLEEP_SHARE   = 0.25    # commits that toggle sleep, the rest change limits and mask
+DRAIN_IDLE    = 128     # cycles a radio waits after an empty answer in the drain
 VISIBLE       = 64      # ingress handshake until a frame is seen by the scheduler
 
 # The specification bounds no completion walk, so a TID counts as servable
@@ -67,6 +69,9 @@ class Load:
     commit_gap: tuple     # cycles between station commits
     measured: int         # measured batches of radio 0
     reasons: tuple
+    idle_gap: int = 1     # cycles radios 1 and 2 wait after an empty answer
+    fill: int = None      # descriptors held before the run, held when None
+    aged: int = None      # busy stations with BK and VI traffic, all when None
 
 
 LOADS = {
@@ -77,15 +82,24 @@ LOADS = {
                  " requests, a commit every 2,000 to 4,000 cycles, so that the figure shows the"
                  " hold while the scheduler is mostly idle",)),
     "heavy": Load(
-        num_sta=1024, sta=777, enabled=1023, busy=640, request_gap=(0, 0), held=12000,
-        burst=16, period=32, commit_gap=(100, 300), measured=300,
-        reasons=("heavy load: 1,023 other stations enabled and 640 of them with traffic on"
-                 " every TID, radios 1 and 2 ask whenever o_req_ready allows, the host at up to"
-                 " the ingress limit of one descriptor per two cycles with up to 12,000 held,"
-                 " a commit every 100 to 300 cycles, so that the close competes with queue,"
-                 " open, completion, commit and aging events",
-                 "300 measured batches, fewer than the other loads, to keep the run near three"
-                 " minutes")),
+        num_sta=1024, sta=777, enabled=1023, busy=640, request_gap=(0, 0), held=16000,
+        burst=16, period=32, commit_gap=(100, 300), measured=300, idle_gap=200, fill=8000,
+        aged=32,
+        reasons=("heavy load: 1,023 other stations enabled and 640 of them with traffic, the"
+                 " host offering up to the ingress limit of one descriptor per two cycles while"
+                 " fewer than the held limit are queued, radios 1 and 2 asking again at once"
+                 " after each batch, a commit every 100 to 300 cycles, so that the close"
+                 " competes with queue, open, completion, commit and aging events",
+                 "BK and VI traffic on 32 of the busy stations only, the rest on BE and VO:"
+                 " an aging pass opens every queue that holds an expired frame, so expired"
+                 " frames on every station would make the pass long enough for them to fill"
+                 " the held limit and stop the host",
+                 "radios 1 and 2 wait 200 cycles after an empty answer: three radios take"
+                 " frames faster than the ingress limit brings them, so their rings run empty,"
+                 " and the model judges every NO_STATION answer against every queue, which is"
+                 " slow at 640 stations",
+                 "8,000 descriptors queued before the run and at most 16,000 held, 300"
+                 " measured batches, to keep the run near three minutes")),
     "sta64": Load(
         num_sta=64, sta=40, enabled=63, busy=63, request_gap=(0, 0), held=6000, burst=16,
         period=32, commit_gap=(100, 300), measured=400,
@@ -125,7 +139,7 @@ class Lane:
         self.radio.configure(acs=(AC,), txop=(TXOP, TXOP), loss=LOSS, delay=COMPLETION)
         self.handshakes = {}
         self.last = {tid: None for tid in TIDS}
-        self.figures = []        # largest d of each measured batch, None without NO_STATION
+        self.figures = []        # (largest d or None without NO_STATION, last beat) per batch
         self.answers = []        # (request, last beat, servable since, measured)
         self.spacing = []
         self.other = Counter()
@@ -216,7 +230,9 @@ class Lane:
                 await self.wait_servable()
             request_cycle, beats, batch, largest = await self.ask(last_beat, measured)
             if measured:
-                self.figures.append(largest)
+                self.figures.append((largest, last_beat))
+                if len(self.figures) % 50 == 0:
+                    env.log.info("%d measured batches by cycle %d", len(self.figures), env.cycle)
             assert batch.sta == self.sta, f"radio {RADIO} took station {batch.sta}"
             self.batches += 1
 
@@ -259,6 +275,7 @@ class Traffic:
         self.load = load
         self.others = others
         self.busy = busy
+        self.aged = set(busy if load.aged is None else busy[:load.aged])
         self.commits = Counter()
         self.sent = 0
         self.running = False
@@ -275,7 +292,9 @@ class Traffic:
         rng = env.rng
         for _ in range(size):
             cls = DATA if rng.random() >= LOSSLESS else rng.choice((MGMT, EAPOL))
-            env.send(rng.choice(self.busy), rng.randrange(8), rng.randint(*OTHER_LENGTHS), cls)
+            sta = rng.choice(self.busy)
+            tid = rng.randrange(8) if sta in self.aged else rng.choice(UNAGED_TIDS)
+            env.send(sta, tid, rng.randint(*OTHER_LENGTHS), cls)
             self.sent += 1
 
     async def host(self):
@@ -289,9 +308,10 @@ class Traffic:
 
     async def fill(self):
         env = self.env
-        while env.model.held_count() < self.load.held:
+        goal = self.load.held if self.load.fill is None else self.load.fill
+        while env.model.held_count() < goal:
             self.top_up()
-            self.burst(min(256, self.load.held - env.model.held_count()))
+            self.burst(min(256, goal - env.model.held_count()))
             await env.ingress_idle()
 
     async def control(self):
@@ -371,17 +391,19 @@ async def close_hold(dut, name):
             await env.set_rate(radio, sta, rng.randint(*OTHER_RATES))
     await env.rate_source.wait()
     await env.cycles(80)
+    env.log.info("%d stations enabled by cycle %d", len(others) + 1, env.cycle)
 
     busy = rng.sample(others, load.busy)
     traffic = Traffic(env, load, others, busy)
     await traffic.fill()
     await env.cycles(VISIBLE + 16)
+    env.log.info("%d descriptors held at cycle %d", env.model.held_count(), env.cycle)
 
     # Measured run
     lane = Lane(env, load.sta)
     for radio in env.radios[1:]:
         radio.configure(acs=(0, 1, 2, 3), txop=(2000, TXOP), gap=load.request_gap, loss=LOSS,
-                        delay=COMPLETION, idle_gap=1)
+                        delay=COMPLETION, idle_gap=load.idle_gap)
         radio.start()
     traffic.start()
     start = env.cycle
@@ -394,19 +416,23 @@ async def close_hold(dut, name):
         cfg = env.model.station(sta).now
         if cfg.sleep:
             await env.configure_station(sta, replace(cfg, sleep=False))
-    await env.start_radios(acs=(0, 1, 2, 3), txop=(TXOP, TXOP), gap=(0, 0), loss=0.0,
-                           delay=COMPLETION, idle_gap=8)
+    for radio in env.radios:
+        radio.configure(acs=(AC,) if radio.index == RADIO else (0, 1, 2, 3), txop=(TXOP, TXOP),
+                        gap=(0, 0), loss=0.0, delay=COMPLETION, idle_gap=DRAIN_IDLE)
+        radio.start()
     await env.drain(limit=1000000)
     await env.check_quiescent(counters=False)
 
     # Figures
-    held = [figure for figure in lane.figures if figure is not None]
+    held = [figure for figure, _ in lane.figures if figure is not None]
+    longest = sorted(((figure, beat) for figure, beat in lane.figures if figure is not None),
+                     reverse=True)[:5]
     spacing = sorted(lane.spacing)
     rows = [
         ("cycles measured",                   cycles),
         ("radio 0 batches",                   lane.batches),
         ("measured batches",                  len(lane.figures)),
-        ("measured, NO_STATION first",        len(held)),
+        ("measured with a NO_STATION answer", len(held)),
         ("measured, batch at first request",  len(lane.figures) - len(held)),
         ("NO_STATION answers of radio 0",     len(lane.answers)),
         ("other empty answers of radio 0",    dict(lane.other)),
@@ -421,7 +447,8 @@ async def close_hold(dut, name):
     if held:
         rows += [("largest d with NO_STATION, max",  max(held)),
                  ("largest d with NO_STATION, 99th", percentile(held, 0.99)),
-                 ("largest d with NO_STATION, median", percentile(held, 0.5))]
+                 ("largest d with NO_STATION, median", percentile(held, 0.5)),
+                 ("five largest (d, last beat cycle)", longest)]
     env.report(f"close hold, {name} load", rows)
     figure = (f"max {max(held)}, 99th percentile {percentile(held, 0.99)} cycles over"
               f" {len(held)} batches" if held else "no NO_STATION answer")
@@ -454,4 +481,5 @@ async def close_hold_heavy(dut):
 async def close_hold_sta64(dut):
     """The same with NUM_STA 64, where the settle bound is 320 cycles."""
     await close_hold(dut, "sta64")
+
 
