@@ -322,6 +322,15 @@ pattern.
   reading the code, and no test shows them.
 - `aud_atf.sv` and `aud_atf_ring.sv` hold about 750 lines of logic each,
   past the 600 at which the house style splits a module.
+- Section 7.4 of `doc/interface.rst` lets a request get `NO_STATION` while
+  the only servable station is still taken by the lane's previous batch, but
+  gives no bound on how long the batch holds it. `top_close_hold_light`,
+  `top_close_hold_heavy` and `top_close_hold_sta64` measure it on a radio
+  whose ring holds one station, as the largest number of cycles from a
+  batch's last MPDU beat to a request that still got `NO_STATION`: at most
+  26, 39 and 79 cycles (99th percentile 20, 22 and 23) over 400, 300 and 400
+  batches (`make test`). Each fails with "no bound given" until the bound is
+  set in the test.
 
 ## Aoudad-RX
 
