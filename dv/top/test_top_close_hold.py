@@ -143,9 +143,7 @@ class Lane:
         self.answers = []        # (request, last beat, servable since, measured)
         self.spacing = []
         self.other = Counter()
-        self.unmeasured = 0
         self.batches = 0
-        self.running = False
         self.watch = cocotb.start_soon(self._handshakes())
 
     async def _handshakes(self):
@@ -222,7 +220,6 @@ class Lane:
         radio = self.radio
         last_beat = None
         measured = False
-        self.running = True
         while len(self.figures) < count:
             if measured:
                 await ClockCycles(env.dut.clk, env.rng.randint(0, SWEEP_OFFSET) + 1)
@@ -240,14 +237,11 @@ class Lane:
             other = TIDS[1 - TIDS.index(batch.tid)]
             since = self.servable_since(other)
             measured = since is not None and since <= request_cycle
-            if not measured:
-                self.unmeasured += 1
             self.last[batch.tid] = batch
             last_beat = beats[-1][1]
             radio.pending += 1
             radio.outstanding.append(batch)
             radio.tasks.append(cocotb.start_soon(radio._complete_later(batch)))
-        self.running = False
 
     def late(self, bound, settle):
         """NO_STATION answers after the close bound plus the settle bound."""
