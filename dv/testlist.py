@@ -264,14 +264,9 @@ TESTS += [
 # Station held by the lane's previous batch, one entry per load
 # ============================================================================
 
-CLOSE_ISSUE = dict(
-    known_issue="section 7.4 of the specification gives no bound on how long the lane's "
-                "previous batch holds its station, so the figure is measured and not checked",
-    known_failure=r"^no bound given: ")
-
 TESTS += [
     top_test(f"top_close_hold_{load}", "test_top_close_hold", seed=131 + index, timeout=600,
-             plusargs=(f"+close={load}",), **CLOSE_ISSUE)
+             plusargs=(f"+close={load}",))
     for index, load in enumerate(("light", "heavy", "sta64"))
 ]
 

@@ -18,10 +18,12 @@ from tb.service import announce, settle_bound, station
 # One testlist entry per load selects its test with +close=<load>
 SELECTED = cocotb.plusargs.get("close")
 
-# Cycles from a batch's last MPDU beat to the close of its station. A request
-# later than that plus the settle bound must not get NO_STATION. None until the
-# bound is given, and the test then fails after printing its figure.
-CLOSE_BOUND = None
+# Cycles from a batch's last MPDU beat to the close of its station (section
+# 7.4). A request later than that plus the settle bound must not get
+# NO_STATION. The loads send completions and commits during the wait, which
+# section 7.4 leaves without a fixed bound, so this check is stricter than the
+# specification there and a failure is a figure to report, not a fault.
+CLOSE_BOUND = 359
 
 # ============================================================================
 # Settings common to every load

@@ -322,15 +322,17 @@ pattern.
   reading the code, and no test shows them.
 - `aud_atf.sv` and `aud_atf_ring.sv` hold about 750 lines of logic each,
   past the 600 at which the house style splits a module.
-- Section 7.4 of `doc/interface.rst` lets a request get `NO_STATION` while
-  the only servable station is still taken by the lane's previous batch, but
-  gives no bound on how long the batch holds it. `top_close_hold_light`,
-  `top_close_hold_heavy` and `top_close_hold_sta64` measure it on a radio
-  whose ring holds one station, as the largest number of cycles from a
-  batch's last MPDU beat to a request that still got `NO_STATION`: at most
-  26, 39 and 79 cycles (99th percentile 20, 22 and 23) over 400, 300 and 400
-  batches (`make test`). Each fails with "no bound given" until the bound is
-  set in the test.
+- A station taken by a lane's batch is closed within 359 cycles of the
+  batch's last beat only under the conditions of section 7.4 of
+  `doc/interface.rst` (every `LIFETIME` 0, no station asleep, each station
+  on one radio and one AC, no commit, descriptor or completion meanwhile).
+  Outside them the close has no fixed bound, because a job waits while the
+  scheduler's TIM or expired-head queue is nearly full, a close is passed
+  over after a job of its own station, and a take can wait for a refill of
+  its ring (`doc/design.rst`, section 5.3, found by reading). The close hold
+  tests check the 359 cycles under loads beyond those conditions and measure
+  at most 26, 39 and 79 cycles from the last beat to the last `NO_STATION`
+  (`top_close_hold_light`, `_heavy` and `_sta64`, `make test`).
 
 ## Aoudad-RX
 
