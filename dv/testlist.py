@@ -272,6 +272,16 @@ TESTS += [
         ("bar_deferred", 600), ("reset_apb", 600)))
 ]
 
+# ============================================================================
+# Station held by the lane's previous batch, one entry per load
+# ============================================================================
+
+TESTS += [
+    top_test(f"top_close_hold_{load}", "test_top_close_hold", seed=131 + index, timeout=600,
+             plusargs=(f"+close={load}",))
+    for index, load in enumerate(("light", "heavy", "sta64"))
+]
+
 TESTS += [
     top_test("top_registers", "test_top_registers", seed=71, timeout=600),
     top_test("top_completion_rate", "test_top_completion", seed=72, timeout=600),

@@ -329,6 +329,17 @@ pattern.
   shows the others.
 - `aud_atf.sv` and `aud_atf_ring.sv` hold about 750 lines of logic each,
   past the 600 at which the house style splits a module.
+- A station taken by a lane's batch is closed within 359 cycles of the
+  batch's last beat only under the conditions of section 7.4 of
+  `doc/interface.rst` (every `LIFETIME` 0, no station asleep, each station
+  on one radio and one AC, no commit, descriptor or completion meanwhile).
+  Outside them the close has no fixed bound, because a job waits while the
+  scheduler's TIM or expired-head queue is nearly full, a close is passed
+  over after a job of its own station, and a take can wait for a refill of
+  its ring (`doc/design.rst`, section 5.3, found by reading). The close hold
+  tests check the 359 cycles under loads beyond those conditions and measure
+  at most 26, 39 and 79 cycles from the last beat to the last `NO_STATION`
+  (`top_close_hold_light`, `_heavy` and `_sta64`, `make test`).
 
 ## Aoudad-RX
 
