@@ -638,3 +638,21 @@ Entry                    Settings and reasons
 Each wave is admitted within one time unit. Between waves no data frame is
 held, and ``TICK_DIV`` is 1 until the end of a time unit is near, to keep
 the run short.
+
+12. Close of a lane's batch
+===========================
+
+``dv/top/test_top_close_hold.py`` measures how long a lane's previous batch
+holds its station (section 7.4). Radio 0 serves one station on ring
+(0, BE), with TIDs 0 and 3 each kept at 96 frames. After a measured batch
+radio 0 asks again 1 to 8 cycles after the last beat and then back to back,
+and the figure of the batch is the largest delay from the last beat to an
+answer of ``NO_STATION``. A batch is measured only when its other TID was
+servable before the request. Radios 1 and 2, host traffic, completions 0
+to 40 cycles after each batch with 10% loss, lifetimes on BK and VI and
+station commits run meanwhile, so each load goes beyond the conditions of
+section 7.4. A ``NO_STATION`` answer later than 359 cycles plus the settle
+bound after the last beat, or after the station became servable, fails the
+test. The settings and their reasons are written in the test module, one
+load per entry: ``top_close_hold_light``, ``top_close_hold_heavy`` (1,024
+stations each) and ``top_close_hold_sta64``.
