@@ -16,14 +16,15 @@ create_clock -name clk -period $clock_period [get_ports i_clk]
 set_clock_uncertainty $clock_uncertainty [get_clocks clk]
 set_clock_transition  $clock_transition  [get_clocks clk]
 
-# Ports are timed against clk_io, a copy of clk with no source pin. Its
-# latency is zero until the clock tree is built. A unit's layout then gives
-# it the insertion delay of its own tree (syn/post_cts.tcl), because the
-# registers on the far side of a unit port see the same balanced clock as
-# the unit's own registers, while a port delay alone counts from the ideal
-# edge.
-create_clock -name clk_io -period $clock_period
-set_clock_uncertainty $clock_uncertainty [get_clocks clk_io]
+# Inputs are timed from clk_in and outputs to clk_out, copies of clk with no
+# source pin. Their latency is zero until the clock tree is built. A unit's
+# layout then gives them the insertion delay of its own tree for setup
+# (syn/post_cts.tcl), because the registers on the far side of a unit port
+# see the same balanced clock as the unit's own registers, while a port
+# delay alone counts from the ideal edge. Hold keeps the far side at zero.
+create_clock -name clk_in  -period $clock_period
+create_clock -name clk_out -period $clock_period
+set_clock_uncertainty $clock_uncertainty [get_clocks {clk_in clk_out}]
 
 # ============================================================================
 # Ports
@@ -39,10 +40,10 @@ set output_delay_min  [expr {0.05 * $clock_period}]
 
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay  -max $input_delay_max  -clock clk_io $data_inputs
-set_input_delay  -min $input_delay_min  -clock clk_io $data_inputs
-set_output_delay -max $output_delay_max -clock clk_io [all_outputs]
-set_output_delay -min $output_delay_min -clock clk_io [all_outputs]
+set_input_delay  -max $input_delay_max  -clock clk_in $data_inputs
+set_input_delay  -min $input_delay_min  -clock clk_in $data_inputs
+set_output_delay -max $output_delay_max -clock clk_out [all_outputs]
+set_output_delay -min $output_delay_min -clock clk_out [all_outputs]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 1.0 [all_outputs]

@@ -97,7 +97,8 @@ def write_unit(out_dir, unit, ports):
             continue
         lines.append(f"# {direction.capitalize()}s")
         for name, delay in rows:
-            lines.append(f"{command} -max {delay:7.1f} -clock clk_io [get_ports {name}]")
+            clock = "clk_in" if direction == "input" else "clk_out"
+            lines.append(f"{command} -max {delay:7.1f} -clock {clock} [get_ports {name}]")
         lines.append("")
     if untimed:
         lines.append("# No path of the whole block runs through these ports, so the "
