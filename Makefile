@@ -122,19 +122,21 @@ pnr:
 	exit $$status
 
 # The platform's own KLayout deck checks the routed GDS of each unit, and the
-# report check judges its marker database. The deck runs from a copy in the
-# unit's folder without its two latch-up lines (ACTIVE.LUP.1), which size
-# every transistor's active area by 30 um. On aud_csr they had not finished
-# after 26 minutes at 8 GB, and the largest unit holds 45 times its cells.
-KLAYOUT   ?= klayout
-DRC_DECK  ?= $(PLATFORM_DIR)/drc/asap7.lydrc
-DRC_SKIP  := "ACTIVE.LUP.1"
-DRC_CMD    = rm -f $(LAYOUT_REPORTS)/6_drc.lyrdb && \
-	test $$(grep -c '$(DRC_SKIP)' $(DRC_DECK)) -eq 2 && \
-	grep -v '$(DRC_SKIP)' $(DRC_DECK) > $(LAYOUT_DIR)/drc_deck.lydrc && \
-	$(KLAYOUT) -zz -rd in_gds=$(LAYOUT_RESULTS)/6_final.gds \
+# report check judges its marker database. syn/drc_deck.py writes the copy
+# that runs, in tiles of the flat layout by default (syn/README.rst, 3.2), and
+# stops the step when a line it edits is not found in the platform's deck.
+KLAYOUT     ?= klayout
+DRC_DECK    ?= $(PLATFORM_DIR)/drc/asap7.lydrc
+DRC_MODE    ?= tiled
+DRC_THREADS ?= 4
+DRC_CMD      = rm -f $(LAYOUT_REPORTS)/6_drc.lyrdb && \
+	$(PYTHON) syn/drc_deck.py --mode $(DRC_MODE) --threads $(DRC_THREADS) \
+	  $(DRC_DECK) $(LAYOUT_DIR)/drc_deck.lydrc && \
+	start=$$(date +%s) && \
+	{ $(KLAYOUT) -zz -rd in_gds=$(LAYOUT_RESULTS)/6_final.gds \
 	  -rd report_file=$(LAYOUT_REPORTS)/6_drc.lyrdb -r $(abspath $(LAYOUT_DIR))/drc_deck.lydrc \
-	  > $(LAYOUT_DIR)/drc.log 2>&1 || { tail -20 $(LAYOUT_DIR)/drc.log; exit 1; }
+	  > $(LAYOUT_DIR)/drc.log 2>&1 || { tail -20 $(LAYOUT_DIR)/drc.log; exit 1; }; } && \
+	echo "DRC deck: $$(( $$(date +%s) - start )) s, log $(LAYOUT_DIR)/drc.log"
 
 $(PNR_LEFS)/views.done: syn/macro_views.py
 	$(PYTHON) syn/macro_views.py $(PLATFORM_DIR)/lef $(PNR_LEFS)
@@ -160,6 +162,14 @@ pnr-%: $(PNR_LEFS)/views.done
 	  SYNTH_DEFINES="$(PNR_SIZE)" SYNTH_STAGES=$(SYNTH_STAGES) SYNTH_SDC=$(LAYOUT_SDC)
 	$(LAYOUT_CMD)
 	$(EQUIV_CMD)
+	$(DRC_CMD)
+
+# The deck alone, on the GDS of the last layout of the unit
+drc-%: LAYOUT_UNIT    = $*
+drc-%: LAYOUT_DIR     = $(PNR_DIR)/$*
+drc-%: LAYOUT_REPORTS = $(abspath $(PNR_DIR)/$*)/reports/asap7/$*/base
+drc-%:
+	test -f $(LAYOUT_RESULTS)/6_final.gds
 	$(DRC_CMD)
 
 # The port delays of every unit come from the whole block, synthesized at
