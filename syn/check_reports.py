@@ -27,6 +27,20 @@ FAULT = re.compile(r"^([a-z_]+)\s+(\S+)\s+(-?\d+(?:\.\d+)?)\s+(-?\d+(?:\.\d+)?)\
 # Rules of the platform's KLayout deck whose markers are known artefacts of
 # the deck on this flow's GDS, with the reason. Every other marker fails.
 DECK_ARTEFACTS = {
+    "GATE.S.1": "only at row edges, between gates on the 54 nm pitch, where the gate pieces "
+                "of two rows overlap or one gate ends 0.5 nm short of its neighbours, and "
+                "the placed cells without any routing give the same markers",
+    "LIG.LISD.S.7": "inside TIEHIx1 and TIELOx1, four in each, as in the cells placed alone",
+    "LIG.S.4-5": "inside DFFHQNx1 and DFFHQNx2, one in each, as in the cells placed alone",
+    "V0.S.1": "inside TIEHIx1 and TIELOx1, one in each, as in the cells placed alone",
+    "V1.S.4": "inside DFFHQNx1 and DFFHQNx2, one in each, as in the cells placed alone",
+    "V2.M3.AUX.2": "inside the power grid's via array VIA23_1_3_36_36, one in each, as in "
+                   "the via placed alone",
+    "V4.M5.AUX.2": "inside the power grid's via array VIA45_1_2_58_58, two in each, as in "
+                   "the via placed alone",
+    "V5.M6.AUX.2": "inside the PDK's VIA56 and the power grid's via5_6 arrays, as in the "
+                   "vias placed alone, because the deck tests the vertical edges of M6, "
+                   "which runs horizontally",
 }
 
 
