@@ -162,7 +162,6 @@ pnr-%: $(PNR_LEFS)/views.done
 	  SYNTH_DEFINES="$(PNR_SIZE)" SYNTH_STAGES=$(SYNTH_STAGES) SYNTH_SDC=$(LAYOUT_SDC)
 	$(LAYOUT_CMD)
 	$(EQUIV_CMD)
-	$(DRC_CMD)
 
 # The deck alone, on the GDS of the last layout of the unit
 drc-%: LAYOUT_UNIT    = $*
@@ -171,6 +170,7 @@ drc-%: LAYOUT_REPORTS = $(abspath $(PNR_DIR)/$*)/reports/asap7/$*/base
 drc-%:
 	test -f $(LAYOUT_RESULTS)/6_final.gds
 	$(DRC_CMD)
+	$(PYTHON) syn/check_reports.py --deck $(PNR_DIR) $*
 
 # The port delays of every unit come from the whole block, synthesized at
 # the layout size with the ports of the units kept and timed as one design.

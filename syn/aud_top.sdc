@@ -16,12 +16,13 @@ create_clock -name clk -period $clock_period [get_ports i_clk]
 set_clock_uncertainty $clock_uncertainty [get_clocks clk]
 set_clock_transition  $clock_transition  [get_clocks clk]
 
-# Inputs are timed from clk_in and outputs to clk_out, copies of clk with no
-# source pin. Their latency is zero until the clock tree is built. A unit's
-# layout then gives them the insertion delay of its own tree for setup
-# (syn/post_cts.tcl), because the registers on the far side of a unit port
-# see the same balanced clock as the unit's own registers, while a port
-# delay alone counts from the ideal edge. Hold keeps the far side at zero.
+# The maximum delays of inputs count from clk_in and those of outputs to
+# clk_out, copies of clk with no source pin. Their latency is zero until the
+# clock tree is built. A unit's layout then gives them the insertion delay of
+# its own tree (syn/post_cts.tcl), because the registers on the far side of a
+# unit port see the same balanced clock as the unit's own registers, while a
+# port delay alone counts from the ideal edge. The minimum delays count from
+# clk itself, whose far side stays at zero latency at both corners.
 create_clock -name clk_in  -period $clock_period
 create_clock -name clk_out -period $clock_period
 set_clock_uncertainty $clock_uncertainty [get_clocks {clk_in clk_out}]
@@ -40,10 +41,10 @@ set output_delay_min  [expr {0.05 * $clock_period}]
 
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay  -max $input_delay_max  -clock clk_in $data_inputs
-set_input_delay  -min $input_delay_min  -clock clk_in $data_inputs
+set_input_delay  -max $input_delay_max  -clock clk_in  $data_inputs
+set_input_delay  -min $input_delay_min  -clock clk -add_delay $data_inputs
 set_output_delay -max $output_delay_max -clock clk_out [all_outputs]
-set_output_delay -min $output_delay_min -clock clk_out [all_outputs]
+set_output_delay -min $output_delay_min -clock clk -add_delay [all_outputs]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 1.0 [all_outputs]

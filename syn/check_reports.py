@@ -81,6 +81,8 @@ def read_values(path, lines, keys):
 
 
 def read_path(path, title, lines, corner):
+    """Worst path of a section, which holds one path per clock group."""
+    paths = []
     found = {}
     for number, line in lines:
         for key, pattern in (("start", START), ("end", END), ("corner", CORNER),
@@ -88,16 +90,24 @@ def read_path(path, title, lines, corner):
             match = pattern.match(line)
             if match:
                 if key in found:
-                    raise ReportError(f"{path}:{number}: second {key} in '{title}'")
+                    raise ReportError(f"{path}:{number}: second {key} in one path of '{title}'")
                 found[key] = match.group(1)
                 if key == "slack":
                     found["status"] = match.group(2)
-    missing = [key for key in ("start", "end", "corner", "slack") if key not in found]
-    if missing:
-        raise ReportError(f"{path}: '{title}' lacks {', '.join(missing)}")
-    if found["corner"] != corner:
-        raise ReportError(f"{path}: '{title}' reports corner {found['corner']}")
-    return float(found["slack"]), found["status"] == "MET", found["start"], found["end"]
+                    missing = [key for key in ("start", "end", "corner") if key not in found]
+                    if missing:
+                        raise ReportError(f"{path}:{number}: a path of '{title}' lacks "
+                                          f"{', '.join(missing)}")
+                    paths.append(found)
+                    found = {}
+    if found or not paths:
+        raise ReportError(f"{path}: '{title}' holds no complete path")
+    for found in paths:
+        if found["corner"] != corner:
+            raise ReportError(f"{path}: '{title}' reports corner {found['corner']}")
+    worst = min(paths, key=lambda found: float(found["slack"]))
+    met = all(found["status"] == "MET" for found in paths)
+    return float(worst["slack"]), met, worst["start"], worst["end"]
 
 
 def read_faults(path, figures):
@@ -164,7 +174,6 @@ def read_unit(layout_dir, unit):
     figures.update(read_values(path, sections["wiring"], WIRING_KEYS))
     figures["fault_kinds"], figures["first_faults"] = read_faults(reports / "6_wiring.rpt",
                                                                   figures)
-    figures["layout_drc"] = read_layout_drc(reports / "6_drc.lyrdb")
     paths = {}
     for corner in CORNERS:
         for side in SIDES:
@@ -175,15 +184,43 @@ def read_unit(layout_dir, unit):
     return figures, paths
 
 
+def check_deck(layout_dir, units):
+    """Markers of the platform's deck by rule, failing on any unlisted rule."""
+    failures = []
+    for unit in units:
+        path = layout_dir / unit / "reports" / "asap7" / unit / "base" / "6_drc.lyrdb"
+        try:
+            counts = read_layout_drc(path)
+        except (ReportError, OSError) as error:
+            failures.append(f"{unit}: {error}")
+            continue
+        print(f"{unit}: {sum(counts.values())} markers")
+        for rule, count in sorted(counts.items()):
+            listed = "listed" if rule in DECK_ARTEFACTS else "FAIL"
+            print(f"  {rule:<16} {count:>7}  {listed}")
+            if rule not in DECK_ARTEFACTS:
+                failures.append(f"{unit}: {count} markers of deck rule {rule}")
+    if failures:
+        print("\nFailures:")
+        for failure in failures:
+            print(f"  {failure}")
+        return 1
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description="Unit layout report check")
+    parser.add_argument("--deck", action="store_true",
+                        help="judge the marker database of the KLayout deck instead")
     parser.add_argument("layout_dir", type=Path)
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
+    if args.deck:
+        return check_deck(args.layout_dir, args.units)
 
     header = (f"{'unit':<9} {'cells':>7} {'area um2':>9} {'macros':>6} "
               + " ".join(f"{side + ' ' + corner:>9}" for corner in CORNERS for side in SIDES)
-              + f" {'drc':>5} {'deck':>6} {'unrouted':>8} {'faults':>6}  result")
+              + f" {'drc':>5} {'unrouted':>8} {'faults':>6}  result")
     print(header)
     failures = []
     for unit in args.units:
@@ -191,7 +228,7 @@ def main():
             figures, paths = read_unit(args.layout_dir, unit)
         except (ReportError, OSError) as error:
             print(f"{unit:<9} {'':>7} {'':>9} {'':>6} " + " ".join(f"{'':>9}" for _ in range(4))
-                  + f" {'':>5} {'':>6} {'':>8} {'':>6}  FAIL")
+                  + f" {'':>5} {'':>8} {'':>6}  FAIL")
             failures.append(f"{unit}: {error}")
             continue
 
@@ -205,10 +242,6 @@ def main():
                             f"first {'; '.join(figures['first_faults'])}")
         if figures["drc"]:
             problems.append(f"{int(figures['drc'])} DRC violations")
-        deck = {rule: count for rule, count in figures["layout_drc"].items()
-                if rule not in DECK_ARTEFACTS}
-        for rule, count in sorted(deck.items()):
-            problems.append(f"{count} markers of deck rule {rule}")
         for (side, corner), (slack, met, start, end) in paths.items():
             if slack < 0 or not met:
                 problems.append(f"{side} {corner} slack {slack:.3f} ps from {start} to {end}")
@@ -217,7 +250,7 @@ def main():
         slacks = " ".join(f"{paths[side, corner][0]:>9.2f}" for corner in CORNERS
                           for side in SIDES)
         print(f"{unit:<9} {int(figures['cells']):>7} {area:>9.0f} {int(figures['macros']):>6} "
-              f"{slacks} {int(figures['drc']):>5} {sum(deck.values()):>6} "
+              f"{slacks} {int(figures['drc']):>5} "
               f"{int(figures['unrouted_nets']):>8} {int(figures['wiring_faults']):>6}  "
               f"{'FAIL' if problems else 'pass'}")
         failures += [f"{unit}: {problem}" for problem in problems]

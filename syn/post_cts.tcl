@@ -5,14 +5,15 @@
 # Port clock latency
 # The port delays count from the ideal clock edge, as in the timing of the
 # whole block, while the unit's registers now see the insertion delay of its
-# own tree. For setup, clk_in launches late and clk_out captures early at the
-# mean insertion delay of the unit's flops at the slow corner, so that a path
-# through a port meets the same clock on its far side as a tree balanced
-# across the units would give it there. Skew about the mean falls to the
-# margin of the port delays. Hold keeps the far side at zero latency, as a
-# single value cannot stand for both corners, which leaves the input side of
-# every boundary pessimistic by the insertion delay. The macros' clock pins
-# are left out, because their clock arrives inside the macro.
+# own tree. clk_in and clk_out, which the maximum port delays count from,
+# take the mean insertion delay of the unit's flops at the slow corner, so
+# that a path through a port meets the same clock on its far side as a tree
+# balanced across the units would give it there. Skew about the mean falls
+# to the margin of the port delays. The minimum delays count from clk, whose
+# far side stays at zero latency, because one latency cannot stand for both
+# corners. That leaves the input side of every boundary pessimistic for hold
+# by the insertion delay. The macros' clock pins are left out, because their
+# clock arrives inside the macro.
 set latency_total 0.0
 set latency_count 0
 foreach pin [get_pins -of_objects [all_registers -edge_triggered] -filter "is_clock==1"] {
@@ -26,8 +27,7 @@ if {$latency_count == 0} {
   error "No register clock pin to take the port clock latency from"
 }
 set io_latency [expr {$latency_total / $latency_count}]
-set_clock_latency -max $io_latency [get_clocks clk_in]
-set_clock_latency -min $io_latency [get_clocks clk_out]
+set_clock_latency $io_latency [get_clocks {clk_in clk_out}]
 puts [format "Port clock latency %.1f ps, the mean of %d registers" $io_latency $latency_count]
 
 # Hold repair
