@@ -836,7 +836,8 @@ class Bench:
         if last:
             if len(lane.beats) == 1:
                 reason = MPDU_HDR.unpack(word)["reason"]
-                ac = lane.requests[0].ac if lane.requests else 0
+                pending = len(lane.dut_batches)
+                ac = lane.requests[pending].ac if len(lane.requests) > pending else 0
                 if reason == RSN_NO_STATION and self.ring_live(r, ac):
                     self.no_station_with_cands += 1
             lane.dut_batches.append((lane.beats, lane.presented, lane.first_mpdu, self.cycle))
