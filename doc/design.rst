@@ -474,7 +474,8 @@ stream accepts beats during its two set-up cycles.
      - Presented candidates are flops in ``aud_atf``
    * - Window open, reader open and rate read, in parallel
      - 6
-     - Test-and-set in ``aud_bat``, snapshot in ``aud_buf``
+     - Test-and-set in ``aud_bat``, snapshot in ``aud_buf`` from the cycle
+       after the open handshake
    * - Byte budgets
      - 7
      - ``OP_BUDGET`` for the first MPDU and for the rest
