@@ -477,6 +477,20 @@ Entry                          Sections        Rules and expected values
 ``top_spec_ingress``           2.1, 3.1        Descriptors in frames of 4 beats with
                                                ``i_ing_tlast`` low inside, and with every
                                                reserved bit set, each admitted and sent
+``top_spec_egress_hold``       4.1, 4.3        With ``i_egr_tready`` low, ``INVALID`` and
+                                               ``DROPPED`` records fill the egress side until
+                                               a descriptor waits 200 cycles. With as many
+                                               waiting, a management and an EAPOL descriptor
+                                               are each taken within 2 cycles of the offer
+                                               (one to decide, one of the two-cycle pace) and
+                                               a further invalid one is held. With ``INVALID``
+                                               records of management and EAPOL descriptors
+                                               waiting, a hold is allowed. After each release
+                                               the ingress takes its next descriptor within 16
+                                               cycles, a chosen allowance, because the
+                                               specification gives none. Every record comes
+                                               back once with its expected status, and the
+                                               lossless frames are sent on request
 ``top_spec_twt``               7.6, 8.3        No batch before a start in the future, first
                                                batch within 8 x ``NUM_STA`` + 64 cycles of each
                                                start, none from the lead end to the next start,

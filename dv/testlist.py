@@ -332,7 +332,7 @@ TESTS += [
                                    "stations", "timebase", "validation", "registers", "twt", "bar",
                                    "counter_race", "blocks", "sweep",
                                    "sweep_traffic", "tail_drop", "bounds", "enable",
-                                   "linking", "linking_load", "ingress"))
+                                   "linking", "linking_load", "ingress", "egress_hold"))
 ]
 
 # ============================================================================

@@ -11,9 +11,9 @@ from cocotb.triggers import RisingEdge
 from cocotbext.axi import AxiStreamFrame
 
 from model.aud_model import RETURNED, StationConfig
-from model.records import (BE, BK, FLUSHED, INVALID, MGMT, NO_STATION, OK,
-                           RETRY_LIMIT, STATUS_NAME, TXOP_SHORT, VI, VO, BarRequest,
-                           Completion, mpdu_cost)
+from model.records import (BE, BK, CLASS_RSVD, DATA, DROPPED, EAPOL, FLUSHED, INVALID, MGMT,
+                           NO_STATION, OK, RETRY_LIMIT, STATUS_NAME, TXOP_SHORT, VI, VO,
+                           BarRequest, Completion, mpdu_cost)
 from tb import regs
 from tb.env import start_env
 from tb.radio import MEASURED_MAX
@@ -1718,5 +1718,253 @@ async def ingress_format(dut):
                                   ("records", dict(statuses))])
     if statuses != Counter({"OK": 12}):
         problems.append(f"records {dict(statuses)}, expected 12 OK")
+    await finish(env)
+    assert not problems, "; ".join(problems)
+
+
+# ============================================================================
+# Admission while the egress port is held (sections 4.1, 4.3)
+# ============================================================================
+
+# One cycle to decide and one for the pace of one descriptor every two cycles
+TAKE_CYCLES   = 2
+
+# A descriptor still offered after this many cycles is held
+HELD_CYCLES   = 200
+
+# The specification gives no figure for the restart after a release. Records
+# leave one per cycle once the port is free, so a short allowance is taken.
+RESUME_CYCLES = 16
+
+FILL_LIMIT    = 2048
+
+HOLD_STA      = 10
+EAPOL_STA     = 11
+HOLD_NUM_STA  = 64
+FAR_STA       = 900
+ABOVE_STA     = 100
+
+# Station, TID, class and expected status of the descriptors that fill the egress side
+PLAIN_FILL = (
+    (FAR_STA, 1, DATA, INVALID),
+    (HOLD_STA, 1, CLASS_RSVD, INVALID),
+    (HOLD_STA, 1, DATA, DROPPED),
+)
+LOSSLESS_FILL = (
+    (FAR_STA, 0, MGMT, INVALID),
+    (HOLD_STA, 1, DATA, DROPPED),
+    (ABOVE_STA, 0, EAPOL, INVALID),
+)
+
+
+class IngressWatch:
+    """First offer and handshake cycle of every descriptor, by cookie."""
+
+    def __init__(self, env):
+        self.env = env
+        self.offered = {}
+        self.taken = {}
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.env.dut
+        while True:
+            await RisingEdge(dut.clk)
+            if not value_of(dut.ing_tvalid):
+                continue
+            cookie = value_of(dut.ing_tdata) >> 96
+            cycle = value_of(dut.cycle)
+            self.offered.setdefault(cookie, cycle)
+            if value_of(dut.ing_tready):
+                self.taken[cookie] = cycle
+
+
+class EgressHold:
+    """Holds i_egr_tready low and gives the cycle of its release."""
+
+    def __init__(self, env):
+        self.env = env
+
+    async def hold(self):
+        self.env.egr.pause = True
+        await self.env.cycles(2)
+        assert not value_of(self.env.dut.egr_tready), "i_egr_tready still high after the hold"
+        self.records = len(self.env.egress_cycles)
+
+    async def release(self):
+        left = len(self.env.egress_cycles) - self.records
+        assert left == 0, f"{left} completion records left while i_egr_tready was held"
+        self.env.egr.pause = False
+        while not value_of(self.env.dut.egr_tready):
+            await RisingEdge(self.env.dut.clk)
+        return self.env.cycle
+
+
+async def offer(env, watch, desc, limit):
+    """Offer one descriptor and give its wait in cycles, or None when still held after limit."""
+    env.send_word(desc.word())
+    while desc.cookie not in watch.offered:
+        await RisingEdge(env.dut.clk)
+    start_cycle = watch.offered[desc.cookie]
+    while desc.cookie not in watch.taken:
+        if env.cycle - start_cycle > limit:
+            return None
+        await RisingEdge(env.dut.clk)
+    return watch.taken[desc.cookie] - start_cycle
+
+
+async def fill(env, watch, kinds, count, expected):
+    """Offer fill descriptors one at a time until count are taken or one is held."""
+    for index in range(count):
+        sta, tid, cls, want = kinds[index % len(kinds)]
+        desc = env.descriptor(sta, tid, 100, cls)
+        expected[desc.cookie] = (desc, want)
+        if await offer(env, watch, desc, HELD_CYCLES) is None:
+            return index, desc
+    return count, None
+
+
+async def resume(env, watch, egress, desc):
+    """Release the egress port and give the cycles until the held descriptor is taken."""
+    released = await egress.release()
+    while desc.cookie not in watch.taken:
+        if env.cycle - released > HELD_CYCLES:
+            return None
+        await RisingEdge(env.dut.clk)
+    return watch.taken[desc.cookie] - released
+
+
+def within(wait, bound):
+    return wait is not None and wait <= bound
+
+
+def shown(wait):
+    return f"held over {HELD_CYCLES}" if wait is None else f"{wait}"
+
+
+@spec_test("egress_hold")
+async def egress_hold(dut):
+    """Lossless descriptors pass records waiting at a held egress port.
+
+    Settings: a data descriptor is DROPPED with certainty when HEADROOM is
+    16,383 and ALPHA of BK is -3, because 4 x (F - H) x 2^a rounds down to 0
+    for every F. Invalid descriptors come from a station at or above
+    NUM_STA (64) and from the reserved class. A descriptor that nothing
+    holds is taken within TAKE_CYCLES of its first offer, one cycle for the
+    decision and one for the pace of one descriptor every two cycles
+    (section 4.3). A descriptor not taken within HELD_CYCLES is held. After a
+    release the ingress must take its next descriptor within RESUME_CYCLES,
+    which is a chosen allowance, because the specification gives no figure.
+    """
+    env = await start(dut, watchdog_cycles=200000)
+    watch = IngressWatch(env)
+    egress = EgressHold(env)
+    for sta in (HOLD_STA, EAPOL_STA):
+        await env.configure_station(sta, station(max_mpdus=16))
+        await env.set_rates(sta, RATE_TOP)
+    await env.set_num_sta(HOLD_NUM_STA)
+    await env.set_headroom(16383)
+    await env.configure_ac(BK, alpha=-3)
+    await env.cycles(COMMIT_BOUND + 4)
+    expected = {}
+    rows, problems = [], []
+
+    # Records the egress side takes before the ingress is held
+    await egress.hold()
+    capacity, stuck = await fill(env, watch, PLAIN_FILL, FILL_LIMIT, expected)
+    rows.append(("descriptors taken before the hold", capacity))
+    assert stuck is not None, f"ingress still taking after {FILL_LIMIT} records held"
+    wait = await resume(env, watch, egress, stuck)
+    rows.append(("first fill, restart after the release", shown(wait)))
+    if not within(wait, RESUME_CYCLES):
+        problems.append(f"first fill: held descriptor taken {shown(wait)} cycles after the"
+                        f" release, at most {RESUME_CYCLES} expected")
+    await wait_for(env, lambda: not env.model.held_count(), 4 * capacity + 400,
+                   "records of the first fill")
+
+    # Lossless descriptors with only invalid and dropped data records waiting
+    await egress.hold()
+    taken, stuck = await fill(env, watch, PLAIN_FILL, capacity, expected)
+    assert stuck is None, f"second fill held after {taken} descriptors, the first took {capacity}"
+    await env.cycles(16)
+    lossless = [env.descriptor(HOLD_STA, 0, 100, MGMT), env.descriptor(EAPOL_STA, 0, 100, EAPOL)]
+    for desc, name in zip(lossless, ("management", "EAPOL")):
+        expected[desc.cookie] = (desc, OK)
+        wait = await offer(env, watch, desc, HELD_CYCLES)
+        rows.append((f"{name} wait, no invalid lossless record waiting", shown(wait)))
+        if not within(wait, TAKE_CYCLES):
+            problems.append(f"{name} descriptor taken {shown(wait)} cycles after its offer with"
+                            f" {capacity} invalid and dropped records waiting, at most"
+                            f" {TAKE_CYCLES} expected")
+        if wait is None:
+            stuck = desc
+            break
+    if stuck is None:
+        further = env.descriptor(FAR_STA, 1, 100)
+        expected[further.cookie] = (further, INVALID)
+        wait = await offer(env, watch, further, HELD_CYCLES)
+        rows.append(("further invalid descriptor", shown(wait)))
+        if wait is not None:
+            problems.append(f"further invalid descriptor taken after {wait} cycles, the fill"
+                            f" did not reproduce the hold")
+            stuck = None
+        else:
+            stuck = further
+    if stuck is not None:
+        wait = await resume(env, watch, egress, stuck)
+        rows.append(("second fill, restart after the release", shown(wait)))
+        if not within(wait, RESUME_CYCLES):
+            problems.append(f"second fill: held descriptor taken {shown(wait)} cycles after the"
+                            f" release, at most {RESUME_CYCLES} expected")
+    else:
+        await egress.release()
+    await env.ingress_idle()
+    await wait_for(env, lambda: env.model.held_count() <= len(lossless), 4 * capacity + 400,
+                   "records of the second fill")
+    await serve_all(env, 0, BE, lossless, "lossless descriptors of the second fill")
+
+    # Invalid records of lossless descriptors among those waiting
+    await egress.hold()
+    taken, stuck = await fill(env, watch, LOSSLESS_FILL, capacity, expected)
+    rows.append(("third fill, descriptors taken", taken))
+    lossless = [env.descriptor(HOLD_STA, 0, 100, MGMT), env.descriptor(EAPOL_STA, 0, 100, EAPOL)]
+    further = env.descriptor(FAR_STA, 1, 100)
+    offered = [stuck] if stuck is not None else []
+    for desc, want in zip(lossless + [further], (OK, OK, INVALID)):
+        expected[desc.cookie] = (desc, want)
+        env.send_word(desc.word())
+        offered.append(desc)
+    await env.cycles(HELD_CYCLES)
+    passed = [desc for desc in offered if desc.cookie in watch.taken]
+    rows.append(("third fill, taken while held", f"{len(passed)} of {len(offered)}"))
+    pending = [desc for desc in offered if desc.cookie not in watch.taken]
+    if not pending:
+        problems.append("third fill: nothing held at the release, the fill did not reach the"
+                        " hold")
+        await egress.release()
+    else:
+        wait = await resume(env, watch, egress, pending[0])
+        rows.append(("third fill, restart after the release", shown(wait)))
+        if not within(wait, RESUME_CYCLES):
+            problems.append(f"third fill: held descriptor taken {shown(wait)} cycles after the"
+                            f" release, at most {RESUME_CYCLES} expected")
+    await env.ingress_idle()
+    await wait_for(env, lambda: env.model.held_count() <= len(lossless), 4 * capacity + 400,
+                   "records of the third fill")
+    await serve_all(env, 0, BE, lossless, "lossless descriptors of the third fill")
+
+    # Every record once, with the status of sections 4.1 and 4.3
+    wrong = Counter()
+    for desc, want in expected.values():
+        seen = status(env, desc) if desc.cookie in env.model.frames else None
+        if seen != want:
+            wrong[(STATUS_NAME[want], "none" if seen is None else STATUS_NAME[seen])] += 1
+    rows.append(("records checked", len(expected)))
+    env.report("admission while the egress port is held", rows)
+    for (want, seen), count in sorted(wrong.items()):
+        problems.append(f"{count} records {seen}, expected {want}")
+    await env.set_num_sta(1024)
+    await env.set_headroom(64)
+    await env.configure_ac(BK, alpha=0)
     await finish(env)
     assert not problems, "; ".join(problems)
