@@ -1846,15 +1846,13 @@ def shown(wait):
 async def egress_hold(dut):
     """Lossless descriptors pass records waiting at a held egress port.
 
-    Settings: a data descriptor is DROPPED with certainty when HEADROOM is
-    16,383 and ALPHA of BK is -3, because 4 x (F - H) x 2^a rounds down to 0
-    for every F. Invalid descriptors come from a station at or above
-    NUM_STA (64) and from the reserved class. A descriptor that nothing
-    holds is taken within TAKE_CYCLES of its first offer, one cycle for the
-    decision and one for the pace of one descriptor every two cycles
-    (section 4.3). A descriptor not taken within HELD_CYCLES is held. After a
-    release the ingress must take its next descriptor within RESUME_CYCLES,
-    which is a chosen allowance, because the specification gives no figure.
+    A first fill counts the descriptors taken before the ingress holds one.
+    A second fill of as many leaves the management and EAPOL descriptors
+    nothing to wait for, and a third with INVALID records of management and
+    EAPOL descriptors among them allows a hold. Data descriptors are DROPPED
+    with certainty, because with HEADROOM 16,383 and ALPHA -3 on BK the limit
+    4 x (F - H) x 2^a rounds down to 0 for every F. Invalid descriptors come
+    from stations at or above NUM_STA (64) and from the reserved class.
     """
     env = await start(dut, watchdog_cycles=200000)
     watch = IngressWatch(env)
@@ -1929,14 +1927,19 @@ async def egress_hold(dut):
     rows.append(("third fill, descriptors taken", taken))
     lossless = [env.descriptor(HOLD_STA, 0, 100, MGMT), env.descriptor(EAPOL_STA, 0, 100, EAPOL)]
     further = env.descriptor(FAR_STA, 1, 100)
-    offered = [stuck] if stuck is not None else []
-    for desc, want in zip(lossless + [further], (OK, OK, INVALID)):
+    offered = [("held fill descriptor", stuck)] if stuck is not None else []
+    for desc, want, name in zip(lossless + [further], (OK, OK, INVALID),
+                                ("management", "EAPOL", "further invalid descriptor")):
         expected[desc.cookie] = (desc, want)
         env.send_word(desc.word())
-        offered.append(desc)
+        offered.append((name, desc))
     await env.cycles(HELD_CYCLES)
-    passed = [desc for desc in offered if desc.cookie in watch.taken]
-    rows.append(("third fill, taken while held", f"{len(passed)} of {len(offered)}"))
+    for name, desc in offered:
+        wait = None
+        if desc.cookie in watch.taken:
+            wait = watch.taken[desc.cookie] - watch.offered[desc.cookie]
+        rows.append((f"{name} wait, invalid lossless records waiting", shown(wait)))
+    offered = [desc for _, desc in offered]
     pending = [desc for desc in offered if desc.cookie not in watch.taken]
     if not pending:
         problems.append("third fill: nothing held at the release, the fill did not reach the"
