@@ -96,9 +96,10 @@ this release and what was not.
 
 | Target | Check | Time on the shared 8-core machine |
 | --- | --- | --- |
-| `make synth` | Full-size synthesis of both tops at the slow corner with a layout estimate | about 17 minutes for Aoudad-TM, 8 for Aoudad-RX |
-| `make budgets` | Port delays of each unit from the timing of the whole block at the layout size, written to `syn/ports/` | about 40 minutes |
-| `make pnr` | Synthesis, layout, equivalence and the platform's DRC deck for each unit at 64 stations and 1,024 blocks, with the port delays of `make budgets` | about 65 minutes, plus the DRC deck (22 minutes for `aud_csr`, not yet timed for the larger units) |
+| `make synth` | Full-size synthesis of both tops at the slow corner with a layout estimate | about 5 minutes for Aoudad-TM, 8 for Aoudad-RX |
+| `make budgets` | Port delays of each unit from the timing of the whole block at the layout size, written to `syn/ports/` | about 15 minutes |
+| `make pnr` | Synthesis, layout and equivalence for each unit at 64 stations and 1,024 blocks, with the port delays of `make budgets` | about 25 minutes, 10 of them for `aud_atf` |
+| `make drc-aud_<unit>` | The platform's KLayout DRC deck on the routed GDS of one unit | 19 minutes for `aud_csr`, an estimated 2.5 hours or more for `aud_atf` |
 | `make gate` | Netlist from unknown values at the layout size, and `top_smoke` on the full-size netlist | 50 to 75 minutes, plus synthesis |
 | `make soak` | Four long stress seeds, about 150,000 descriptors each | about 25 minutes per seed |
 | `make model` | The five protocol models, three of Aoudad-TM and two of Aoudad-RX | about 7 minutes |
@@ -106,11 +107,12 @@ this release and what was not.
 ## Release
 
 The last release is version 1.0 (`VERSION` reads 0x0001_0000). This tree
-carries RTL changes made after it (admission with no free block, the aging
-sweep at lossless heads, BlockAckReq requests that wait for room, the
-register port in reset and the completion path), which have not been laid
-out. A release is cut from a commit on which `.ci/run` and the release checks
-above pass, `make budgets` first and its port delays committed:
+reads 0x0001_0001 for release 1.1, which carries the mends listed in
+`doc/release.rst` and has been laid out and checked as recorded there. It is
+not cut, because two unit layouts miss the clock on the candidate take and
+`make soak` seed 2 misses its drain bound (known issues). A release is cut
+from a commit on which `.ci/run` and the release checks above pass,
+`make budgets` first and its port delays committed:
 
 ```
 .ci/run
@@ -120,9 +122,7 @@ make synth pnr gate soak model
 
 ## Measured results
 
-Figures are those a make target measured on the RTL of this tree, except
-the rows of `make pnr`, `make gate` and `make soak`, which were measured on
-the RTL of release 1.0 and have not been run on this RTL.
+Figures are those a make target measured on the RTL of this tree.
 The simulated figures come from `make test` (entry of `dv/testlist.py` in
 parentheses), at the cycle level, and are converted to rates at the 480 MHz
 target clock.
@@ -144,28 +144,27 @@ target clock.
 | Line and branch coverage of the RTL, the tests of `make coverage` on Verilator | 90% each, every cover point hit | 99.5% of lines, 99.1% of branches, all 36 cover points hit | `make coverage` |
 | Proofs at 4 stations and 16 blocks | | 4 jobs by k-induction, 1 bounded to depth 14, all pass | `make formal` |
 | Protocol models | no error | three models explored in full, no error (ring-update model: 558,904 states) | `make model` |
-| Clock at the slow corner, full size, synthesis with a layout estimate, reset timed | 480 MHz | met, +48 ps at 2,083 ps | `make synth` |
-| Cells, registers, area, full size | | 453,558 cells, 92,825 registers, 699,941 um^2 | `make synth` |
-| RAM macros, full size | | 104 SRAM (2,048 x 39), 1,044 register files (128 x 64) | `make synth` |
-| Unit layouts at 64 stations and 1,024 blocks, RTL of release 1.0 | every net routed, no DRC, no negative slack at WC and BC | all 7 units pass, worst setup +84.5 ps (aud_atf, WC), worst hold +4.8 ps (aud_buf, BC), each routed netlist proved equal to its RTL | `make pnr` |
+| Clock at the slow corner, full size, synthesis with a layout estimate, reset timed | 480 MHz | missed by 9 ps at 2,083 ps, on the TWT lead-time difference of `aud_atf_cfg` (known issue) | `make synth` |
+| Cells, registers, area, full size | | 451,501 cells, 93,444 registers, 717,436 um^2 | `make synth` |
+| RAM macros, full size | | 104 SRAM (2,048 x 39), 1,108 register files (128 x 64) | `make synth` |
+| Unit layouts at 64 stations and 1,024 blocks | every net routed, no DRC, no negative slack at WC and BC | 5 of 7 units pass. `aud_atf` (-18.0 ps) and `aud_agg` (-116.3 ps) miss setup at WC on the candidate take (known issue). Every net routed, no router DRC violation or wiring fault, each routed netlist proved equal to its RTL | `make pnr` |
 | Synthesized netlists from unknown values, RTL of release 1.0 | every control output known after reset, `top_smoke` passes | both pass: every control output known after reset at the layout size, `top_smoke` on the full-size netlist with the same simulated time as on the RTL | `make gate` |
 | Stress seeds of about 150,000 descriptors each, every mode change interleaved, RTL of release 1.0 | no hang, no descriptor lost or duplicated | all 4 seeds pass (154,821 to 168,484 descriptors) | `make soak` |
 
-The unit layouts of `make pnr` at 64 stations and 1,024 blocks, run on the
-RTL of release 1.0 with the port constraints and report checks of that
-release, give the figures below (slack in ps, area of cells and macros in um^2, cells after
+The unit layouts of `make pnr` at 64 stations and 1,024 blocks give the
+figures below (slack in ps, area of cells and macros in um^2, cells after
 routing without fill, decap and tap cells). `syn/README.rst` gives the
-synthesis figures of each unit.
+synthesis figures of each unit and the port constraints.
 
-| Unit | Cells | Area | Macros | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted nets | Routed netlist |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| aud_ing | 14,637 | 2,868 | 4 | +668.5 | +48.7 | +969.5 | +20.0 | 0 | 0 | equal to RTL |
-| aud_buf | 131,107 | 46,683 | 92 | +218.6 | +31.6 | +752.9 | +4.8 | 0 | 0 | equal to RTL |
-| aud_rcp | 59,521 | 7,358 | 0 | +249.7 | +85.2 | +1,020.5 | +19.4 | 0 | 0 | equal to RTL |
-| aud_atf | 471,086 | 58,456 | 4 | +84.5 | +82.0 | +943.0 | +16.7 | 0 | 0 | equal to RTL |
-| aud_agg | 66,404 | 8,223 | 2 | +197.1 | +46.2 | +958.0 | +20.6 | 0 | 0 | equal to RTL |
-| aud_bat | 76,461 | 11,323 | 8 | +184.4 | +41.8 | +749.1 | +21.0 | 0 | 0 | equal to RTL |
-| aud_csr | 10,484 | 2,935 | 6 | +166.3 | +56.4 | +767.1 | +21.3 | 0 | 0 | equal to RTL |
+| Unit | Cells | Area | Macros | Setup WC | Hold WC | Setup BC | Hold BC | Router DRC | Unrouted nets | Wiring faults | Routed netlist |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| aud_ing | 16,386 | 3,119 | 4 | +331.6 | +89.0 | +480.8 | +18.9 | 0 | 0 | 0 | equal to RTL |
+| aud_buf | 111,892 | 44,925 | 92 | +117.7 | +71.1 | +329.4 | +7.6 | 0 | 0 | 0 | equal to RTL |
+| aud_rcp | 58,816 | 7,266 | 0 | +311.9 | +63.6 | +593.3 | +10.5 | 0 | 0 | 0 | equal to RTL |
+| aud_atf | 467,607 | 58,098 | 4 | -18.0 | +69.7 | +304.4 | +20.3 | 0 | 0 | 0 | equal to RTL |
+| aud_agg | 54,234 | 7,133 | 2 | -116.3 | +88.5 | -43.7 | +19.3 | 0 | 0 | 0 | equal to RTL |
+| aud_bat | 68,301 | 11,681 | 12 | +57.3 | +82.8 | +317.9 | +14.3 | 0 | 0 | 0 | equal to RTL |
+| aud_csr | 9,880 | 2,887 | 6 | +193.2 | +89.8 | +485.5 | +20.1 | 0 | 0 | 0 | equal to RTL |
 
 ## Known issues
 
@@ -289,23 +288,36 @@ pattern.
 - The layout runs unit by unit at 64 stations and 1,024 blocks, not as one
   block at full size, because the full block is far past 40,000 cells
   (`syn/README.rst`). The full size is timed by the synthesis estimate
-  only, which meets the clock by 48 ps on this RTL with the reset timed.
+  only, which misses the clock by 9 ps on this RTL (above).
 - One mutant is waived on an argument and two are proved equivalent
   (`doc/mutants.rst`).
-- The RTL changes made after release 1.0 have not been laid out, and
-  `make pnr`, `make gate` and `make soak` have not been run on them.
-  `make pnr` now also runs the platform's KLayout DRC deck on each unit and
-  fails on any marker. Its one run, `aud_csr` on the RTL of release 1.0 with
-  the port delays of `make budgets`, left 883 markers in 12 rules (M4.S.5
-  362, GATE.S.1 275, M5.S.5 172, others 74), none reviewed yet, so
-  `make pnr` fails until they are. The deck's latch-up rule is left out
-  because it ran for over 26 minutes on that unit alone (`syn/README.rst`).
+- The candidate take runs from a scheduler ring through the lane logic of
+  `aud_agg` and back into the rings in one cycle, across three unit
+  layouts. It has 159.1 ps in the timing of the whole block with ideal wires
+  and clocks, and the port delays keep 104.2 ps on each side of every unit
+  boundary, so `aud_agg` misses setup by 116.3 ps at WC and 43.7 ps at BC on
+  it and `aud_atf` by 18.0 ps at WC (`make pnr`). A second layout run was
+  made after the reader open was moved off a path of the same kind, which
+  had failed `aud_agg` and `aud_bat` in the first. Returning the take from
+  registers of `aud_atf` (one cycle more per take) was tried and made
+  `top_sched_events_toggle` fail, so it is not in this tree.
+- The platform's KLayout DRC deck runs in `make drc-aud_<unit>`, not in
+  `make pnr`. On `aud_csr` it leaves 796 markers of M4.S.5, M5.S.5, M4.S.3
+  and M4.S.4 between the router's wire ends and via pads, by rules of the
+  PDK's design manual that the router's LEF does not carry, besides eight
+  rules listed as artefacts of the deck on library cells and vias
+  (`syn/README.rst`, section 3.2). The deck has not been run on the other
+  six units, because it needs an estimated 2.5 hours or more on `aud_atf`,
+  and its latch-up rule is left out (over 26 minutes on `aud_csr` alone).
+- The full-size synthesis estimate misses the clock by 9 ps, on the
+  difference of the time and a station's TWT start in `aud_atf_cfg`
+  (`now_r` to `lead_gap8_r`), a path this RTL does not change. Earlier
+  estimates of nearly the same RTL met the clock by 5 to 48 ps (`make synth`).
 - The unit port delays of `make budgets` come from the timing of the whole
-  block at the layout size, but the minimum delays for hold stay at 5% of
-  the period and are not derived from it. The tightest path across units
-  runs from one scheduler ring through `aud_agg` to another ring, +60.3 ps in
-  the timing of the whole block with ideal wires and -123 ps for a path of
-  the same kind in the synthesis estimate at the layout size.
+  block at the layout size with ideal clocks. Each unit's maximum delays
+  count from copies of the clock that take the mean insertion delay of the
+  unit's own tree, and the minimum delays stay at 5% of the period, not
+  derived from the whole block (`syn/README.rst`, section 2.1).
 - The aging sweep keeps a floor per queue, the time stamp below which every
   data frame is marked, so that it opens a queue with a management or EAPOL
   head only when a frame behind it may need a mark. A floor left while
