@@ -329,8 +329,9 @@ Stage 2 match             the match of stage 2, with its forwarding, is the   ``
 Queue counts              the input, discard and completion queues agree      ``a_queue_counts``
                           with the harness's numbers, and a slot is held
                           only for a fragment
-Group records             completions in flight start at fragment 0 of       ``a_group_records``
-                          their number and carry a descriptor with More set
+Group records             completions in flight start at fragment 0 of        ``a_group_records``
+                          their number and carry a descriptor with More
+                          set
 More bits                 the More bit in the store agrees with each          ``a_more_bits``
                           fragment's place
 ========================  ==================================================  ========================
