@@ -53,6 +53,7 @@ async def marked_behind_lossless_head(dut):
         queue.fresh.append(bench.frame(100, cls=CLASS_DATA))
     queue.floor_none = False
     queue.floor_ts = queue.fresh[-1].ts
+    queue.marked = False
     await run_passes(bench, PASSES)
     assert bench.sweep_visits == 1, f"{bench.sweep_visits} sweep visits before the frames age"
     # Time moves with no peek in flight, because the bench judges a peek with
