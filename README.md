@@ -107,9 +107,9 @@ this release and what was not.
 
 The last release is version 1.0 (`VERSION` reads 0x0001_0000). This tree
 carries RTL changes made after it (admission with no free block, the aging
-sweep at lossless heads, BlockAckReq requests that wait for room, the
-register port in reset and the completion path), which have not been laid
-out. A release is cut from a commit on which `.ci/run` and the release checks
+sweep at lossless heads and at queues of marked frames, BlockAckReq requests
+that wait for room, the register port in reset and the completion path),
+which have not been laid out. A release is cut from a commit on which `.ci/run` and the release checks
 above pass, `make budgets` first and its port delays committed:
 
 ```
