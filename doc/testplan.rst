@@ -164,6 +164,8 @@ Lifetime, aging sweep (5.3)    ``agg_unit`` (``test_sweep``), ``top_review``   `
                                ``agg_unit`` (``test_sweep_skip_storm``,
                                ``test_sweep_post_turns``,
                                ``test_sweep_pass_posted``),
+                               ``agg_sweep_lossless_head``
+                               (``marked_runs_between_lossless``),
                                ``top_stress_directed``
                                (``marked_heads_against_expired_queue``),
                                ``top_stress_marked_drain``
