@@ -264,10 +264,19 @@ pattern.
   held up to 67,000 cycles, with their queues not servable meanwhile. No bound
   of the specification applies, and `top_stress_delete_traffic` checks that a
   delete under steady traffic ends (5,186 cycles).
-- An aging sweep visit releases at most 64 frames, and overdue frames marked
-  behind them are read again at every visit until they reach the head, so a
-  queue of many overdue frames behind a management frame lengthens every pass
-  that opens it (`doc/interface.rst`, section 5.3 counts each frame read).
+- An aging sweep visit releases at most 64 frames. Overdue frames behind
+  them are read again at the next visit unless every new data frame of the
+  queue carried a mark when the visit opened, and a data frame enqueued
+  since then clears that flag, so a queue of many overdue frames that keeps
+  receiving data lengthens every pass that opens it (`doc/interface.rst`,
+  section 5.3 counts each frame read).
+- The floor of the aging sweep at a lossless head takes its record of data
+  enqueued during a visit from the queue's own flag, which any reader open
+  clears. When a lane's reader open reaches a queue that the sweep holds, a
+  sweep commit can report no unmarked data while a frame enqueued during its
+  read is unmarked, and the marks behind that management head are then
+  delayed to a later pass. This was found by reading the code, and no test
+  shows it.
 - `make gate` runs `top_smoke` on the full-size netlist at about 6 cycles
   per second, so the target takes 50 to 75 minutes. The RTL assertions and
   cover points do not exist in a netlist, so a fault inside the block is seen
