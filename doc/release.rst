@@ -1,23 +1,155 @@
 .. ============================================================================
-.. release.rst  Release record of version 1.0
+.. release.rst  Release record of Aoudad-TM
 .. ============================================================================
 
-=====================
-Aoudad-TM Release 1.0
-=====================
+===================
+Aoudad-TM Releases
+===================
 
-1. Contents
-===========
+1. Release 1.1, not cut
+=======================
+
+1.1 Contents
+------------
+
+``VERSION`` reads 0x0001_0001 in this tree for release 1.1, which holds the
+RTL of release 1.0 with the mends of section 1.2. It has been laid out and
+checked as section 1.3 records, but it is not cut, because two unit layouts
+miss the clock on the candidate take. This and the other known issues of
+``README.md`` stand for this tree.
+
+1.2 Changes from release 1.0
+----------------------------
+
+Five defects of release 1.0 were mended, each with a test ``top_defect_*``
+that fails on the RTL of 1.0.
+
+* The aging sweep opened a queue with a lossless head at every pass while
+  the head or the frame behind it was older than ``LIFETIME``, so with few
+  stations that station was almost never linked and requests got
+  ``NO_STATION``. The sweep now keeps a floor per queue and opens such a
+  queue only when a frame behind its head may need a mark. A stale peek
+  after a delete wrote a floor into an emptied queue, which the first
+  version of this change did, and the queue state now refuses it.
+* With no block free, the ingress held data and invalid descriptors as well
+  as lossless ones. Only lossless descriptors now wait for a block.
+* A completion walk waited for the scheduler to take the previous walk's
+  deficit correction. Corrections now queue four deep, and a close or
+  correction passed over twice goes first among the scheduler's jobs. The
+  walks still run one at a time. Overlapping them took completions to
+  209 M/s in a test, but a soak seed then left 15,121 descriptors unsent,
+  so that change was taken back, and radios that ask whenever they may
+  still outrun the completions (known issue).
+* A BlockAckReq request that found its radio's queue full waited for a
+  later event of its own queue. Such requests now wait on a per-radio stack
+  and are issued once the radio has room. A stress case then found a
+  request owed after a delete going out on the radio of a stale stack link
+  and not on its own, so each window entry now keeps a link per radio
+  (``top_stress_bar_after_delete``). The same runs found a fault of the
+  reference model, which owed a request for a frame that a raised
+  ``RETRY_LIMIT`` had kept.
+* The register port completed transfers during reset. ``o_pready`` is now
+  low while ``i_rst_n`` is low, and every ready and valid output of
+  ``aud_top`` has a reset assertion.
+
+A reading of the RTL for other places with the same causes found that the
+ingress held every descriptor until all three of its output queues had
+room, so a valid lossless descriptor waited behind egress backpressure.
+Each descriptor now waits only for the queues it can use
+(``ing_release_held``, ``top_spec_egress_hold``). The same reading found
+aging sweep opens with nothing to mark in rare races, which are listed as
+known issues, and showed that a wait listed before in ``aud_buf_free``
+cannot happen.
+
+``make soak`` seed 2 then ran past its drain bound of 400,000 cycles with
+3,040 frames in 20 queues, where overdue data frames lay between management
+frames. No queue was stuck, but each visit of the aging sweep read its whole
+queue to release a few frames. The queue state now keeps a flag that every
+new data frame is marked, and a visit that opens with it stops at the first
+new frame it does not release (``top_stress_marked_drain``).
+
+The reader open of a batch now follows the window open handshake by a
+cycle, so that the window grant of ``aud_bat`` no longer reaches the
+arbiter of ``aud_buf`` in the same cycle through ``aud_agg``. The first
+MPDU comes as early as before.
+
+The layout flow changed as follows. The router's wiring check is in the
+layout report again. The unit port delays come from the timing of the
+whole block (``make budgets``), and their maximum delays count from clocks
+that take the unit's own insertion delay once its tree is built
+(``syn/README.rst``, section 2.1). The report check takes the worst path of
+every clock group. ``make synth`` times the reset input. The platform's
+KLayout deck runs in ``make drc-aud_<unit>``.
+
+1.3 Checks run
+--------------
+
+The checks below were run on 2026-12-22 on the RTL of this tree, on the
+shared 8-core machine with other runs beside them.
+
+=======================  =================================================
+Make target              Result
+=======================  =================================================
+``.ci/run``              CI_RESULT
+``make budgets``         No negative slack in the whole block at the
+                         layout size, worst path through a unit port
+                         +43.9 ps (``syn/README.rst``, section 2.1)
+``make synth``           Missed at 2,083 ps by 9 ps in the layout
+                         estimate, 451,501 cells, 93,444 registers,
+                         717,436 um², 104 SRAM and 1,108 register-file
+                         macros
+``make pnr``             Five of seven units pass. ``aud_atf`` misses
+                         setup by 18.0 ps and ``aud_agg`` by 116.3 ps at
+                         WC. Every net routed, no router DRC violation or
+                         wiring fault, each routed netlist proved equal to
+                         its RTL (``syn/README.rst``, section 4)
+``make drc-aud_csr``     DRC_RESULT
+``make gate``            GATE_RESULT
+``make soak``            All four seeds pass (section 1.4)
+=======================  =================================================
+
+1.4 Soak
+--------
+
+The four seeds of ``make soak`` passed on the RTL of this tree. The table
+below gives the descriptors returned by the full-buffer point and, after the
+reset with register access, by the end of the last phase, with the last
+cycle and the wall time.
+
+======  ======  ===========  ==========  ==========  =============
+Seed    Result  Full buffer  Last phase  Cycles      Wall time (s)
+======  ======  ===========  ==========  ==========  =============
+1       Pass    141,771      71,795      1,259,324   798
+2       Pass    136,765      58,786      1,244,766   736
+3       Pass    144,095      74,833      1,234,551   759
+4       Pass    142,080      65,495      1,224,132   754
+======  ======  ===========  ==========  ==========  =============
+
+1.5 Checks not run
+------------------
+
+``make model`` was not run on this RTL. The KLayout deck was run on
+``aud_csr`` alone, for its run time on the larger units
+(``syn/README.rst``, section 3.2). The checks that section 2.4 lists as not
+run for release 1.0 were not run for this tree either, for the same
+reasons, except the deck.
+
+2. Release 1.0
+==============
+
+2.1 Contents
+------------
 
 Version 1.0 (``VERSION`` reads 0x0001_0000) holds all seven units of the
 specification with every feature that ``doc/interface.rst`` describes. The
-known issues of ``README.md`` stand for this release. They are missed
+known issues of ``README.md`` at that release stood for it. They were missed
 latency and fairness figures in some scheduler tests and documented limits
-of throughput and of model runs. None of them is a hang, and none loses,
-duplicates or corrupts a descriptor.
+of throughput and of model runs. None of them was a hang, and none lost,
+duplicated or corrupted a descriptor. Section 1.2 lists the defects found in
+it since.
 
-2. Checks run
-=============
+2.2 Checks run
+--------------
 
 The checks below were run on 2026-12-20 on the RTL of this release, on the
 shared 8-core build machine with other runs beside them. Two testbench
@@ -42,7 +174,7 @@ Make target            Result
 ``make gate``          X check at the layout size and both tests of
                        ``top_smoke`` on the full-size netlist pass
                        (``syn/README.rst``, section 5)
-``make soak``          All four seeds pass (section 3)
+``make soak``          All four seeds pass (section 2.3)
 ``make model``         All three models explored with no error in 2 min
                        49 s (ring-update model: 558,904 states)
 =====================  =================================================
@@ -51,13 +183,11 @@ The layouts of ``make pnr`` were judged by the criteria of that time. A net
 counted as routed as soon as it had any wire, so a net routed only in part
 passed, the platform's KLayout DRC deck was not run, and every unit port was
 given 20% of the period on each side. ``make synth`` left the reset input
-untimed. ``make pnr`` now adds the router's wiring check, the deck less its
-latch-up rule and port delays taken from the whole block, and ``make synth``
-times the reset (``syn/README.rst``, sections 2 and 3). The next runs of
-both targets replace their figures here.
+untimed. Section 1.3 gives the runs of both targets under the present
+criteria.
 
-3. Soak
-=======
+2.3 Soak
+--------
 
 The four seeds of ``make soak`` each send about 150,000 descriptors with
 every mode change of the stress test interleaved, and end with an ownership
@@ -79,8 +209,8 @@ model, which judged a queue servable while its completion still waited
 behind the walk of a station delete. The model was corrected, and the case
 is kept as ``top_stress_held_walk``.
 
-4. Checks not run
-=================
+2.4 Checks not run
+------------------
 
 The checks below were not run for this release, for the reasons given.
 
@@ -96,10 +226,8 @@ Simulation of the routed netlists          The gate-level checks run on synthesi
                                            netlists. The routed netlists are proved
                                            equal to their RTL instead
 Simulation with back-annotated delays      No delay file is written by the flow
-KLayout DRC of the release layouts         The platform's deck was not run on them.
-                                           ``make pnr`` now runs it on every unit,
-                                           less its latch-up rule
-                                           (``syn/README.rst``, section 3.2)
+KLayout DRC of the release layouts         The platform's deck was not run on them
+                                           (section 1.3 gives its run on this tree)
 Latch-up rule of the KLayout deck          On ``aud_csr`` it had not finished after
                                            26 minutes at 8 GB, and the largest unit
                                            holds 45 times its cells

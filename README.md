@@ -101,7 +101,7 @@ this release and what was not.
 | `make pnr` | Synthesis, layout and equivalence for each unit at 64 stations and 1,024 blocks, with the port delays of `make budgets` | about 25 minutes, 10 of them for `aud_atf` |
 | `make drc-aud_<unit>` | The platform's KLayout DRC deck on the routed GDS of one unit | 19 minutes for `aud_csr`, an estimated 2.5 hours or more for `aud_atf` |
 | `make gate` | Netlist from unknown values at the layout size, and `top_smoke` on the full-size netlist | 50 to 75 minutes, plus synthesis |
-| `make soak` | Four long stress seeds, about 150,000 descriptors each | about 25 minutes per seed |
+| `make soak` | Four long stress seeds, about 200,000 descriptors each | about 13 minutes per seed, four at once |
 | `make model` | The five protocol models, three of Aoudad-TM and two of Aoudad-RX | about 7 minutes |
 
 ## Release
@@ -149,7 +149,7 @@ target clock.
 | RAM macros, full size | | 104 SRAM (2,048 x 39), 1,108 register files (128 x 64) | `make synth` |
 | Unit layouts at 64 stations and 1,024 blocks | every net routed, no DRC, no negative slack at WC and BC | 5 of 7 units pass. `aud_atf` (-18.0 ps) and `aud_agg` (-116.3 ps) miss setup at WC on the candidate take (known issue). Every net routed, no router DRC violation or wiring fault, each routed netlist proved equal to its RTL | `make pnr` |
 | Synthesized netlists from unknown values, RTL of release 1.0 | every control output known after reset, `top_smoke` passes | both pass: every control output known after reset at the layout size, `top_smoke` on the full-size netlist with the same simulated time as on the RTL | `make gate` |
-| Stress seeds of about 150,000 descriptors each, every mode change interleaved, RTL of release 1.0 | no hang, no descriptor lost or duplicated | all 4 seeds pass (154,821 to 168,484 descriptors) | `make soak` |
+| Stress seeds of about 200,000 descriptors each, every mode change interleaved | no hang, no descriptor lost or duplicated | all 4 seeds pass (195,551 to 218,928 descriptors returned) | `make soak` |
 
 The unit layouts of `make pnr` at 64 stations and 1,024 blocks give the
 figures below (slack in ps, area of cells and macros in um^2, cells after
