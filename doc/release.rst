@@ -91,9 +91,10 @@ shared 8-core machine with other runs beside them.
 Make target              Result
 =======================  =================================================
 ``.ci/run``              CI_RESULT
-``make budgets``         No negative slack in the whole block at the
-                         layout size, worst path through a unit port
-                         +43.9 ps (``syn/README.rst``, section 2.1)
+``make budgets``         Worst slack of the whole block at the layout
+                         size -26.1 ps, on the reset into ``aud_atf``,
+                         every other path met (``syn/README.rst``,
+                         section 2.1)
 ``make synth``           Missed at 2,083 ps by 9 ps in the layout
                          estimate, 451,501 cells, 93,444 registers,
                          717,436 um², 104 SRAM and 1,108 register-file

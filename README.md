@@ -302,7 +302,7 @@ pattern.
   (`doc/mutants.rst`).
 - The candidate take runs from a scheduler ring through the lane logic of
   `aud_agg` and back into the rings in one cycle, across three unit
-  layouts. It has 159.1 ps in the timing of the whole block with ideal wires
+  layouts. It has 190.4 ps in the timing of the whole block with ideal wires
   and clocks, and the port delays keep 104.2 ps on each side of every unit
   boundary, so `aud_agg` misses setup by 116.3 ps at WC and 43.7 ps at BC on
   it and `aud_atf` by 18.0 ps at WC (`make pnr`). A second layout run was
