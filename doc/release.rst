@@ -95,9 +95,9 @@ Make target              Result
                          size -26.1 ps, on the reset into ``aud_atf``,
                          every other path met (``syn/README.rst``,
                          section 2.1)
-``make synth``           Missed at 2,083 ps by 9 ps in the layout
-                         estimate, 451,501 cells, 93,444 registers,
-                         717,436 um², 104 SRAM and 1,108 register-file
+``make synth``           Missed at 2,083 ps by 78 ps in the layout
+                         estimate, 452,500 cells, 93,458 registers,
+                         717,724 um², 104 SRAM and 1,108 register-file
                          macros
 ``make pnr``             Five of seven units pass. ``aud_atf`` misses
                          setup by 18.0 ps and ``aud_agg`` by 116.3 ps at
