@@ -321,9 +321,9 @@ pattern.
 - The full-size synthesis estimate misses the clock by 78 ps, on the
   difference of the time and a station's TWT start in `aud_atf_cfg`
   (`now_r` of `aud_atf` to `lead_gap8_r`), a path this RTL does not change.
-  Estimates of the same path on the RTL of the last session met the clock by
-  5 to 48 ps and on the RTL before the last aging sweep change missed it by
-  9 ps (`make synth`). The subtraction takes a 32-bit time that fans out
+  Estimates of the same path on earlier RTL of this tree met the clock by 5
+  to 48 ps, and missed it by 9 ps before the last aging sweep change
+  (`make synth`). The subtraction takes a 32-bit time that fans out
   across the scheduler, and no RTL mend has been tried yet.
 - The unit port delays of `make budgets` come from the timing of the whole
   block at the layout size with ideal clocks. Each unit's maximum delays
