@@ -102,13 +102,12 @@ module aud_agg_open
   // Reader
   // ==========================================================================
 
-  // The reader open follows the window open handshake by a cycle. An earlier
-  // snapshot could predate the completion walk that clears busy, and the open
-  // would then succeed on stale counts. Waiting for open_want_r to fall keeps
-  // the tracker's grant off the buffer's arbiter in the same cycle. A reader
-  // open that was asserted is completed even when its candidate is dropped,
-  // and the read is then ended by a commit of zero.
-  assign o_rd_open_valid = rd_want_r && !rd_owed_r && !open_want_r;
+  // The reader open waits for the window open handshake. An earlier snapshot
+  // could predate the completion walk that clears busy, and the open would
+  // then succeed on stale counts. A reader open that was asserted is
+  // completed even when its candidate is dropped, and the read is then ended
+  // by a commit of zero.
+  assign o_rd_open_valid = rd_want_r && !rd_owed_r && (!open_want_r || i_open_ready && o_open_valid);
   assign o_rd_open_queue = i_queue;
   assign rd_accept = o_rd_open_valid && i_rd_open_ready;
   assign o_read_dropped = i_drop && (rd_mine_r || o_rd_open_valid);
