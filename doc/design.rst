@@ -486,8 +486,7 @@ stream accepts beats during its two set-up cycles.
      - Presented candidates are flops in ``aud_atf``
    * - Window open, reader open and rate read, in parallel
      - 6
-     - Test-and-set in ``aud_bat``, snapshot in ``aud_buf`` from the cycle
-       after the open handshake
+     - Test-and-set in ``aud_bat``, snapshot in ``aud_buf``
    * - Byte budgets
      - 7
      - ``OP_BUDGET`` for the first MPDU and for the rest
