@@ -353,7 +353,7 @@ design document gives it, and kills it.
      - killed
      -
    * - 33
-     - ``aud_ing.sv:241``
+     - ``aud_ing.sv:219``
      - ``swap_add_sub``
      - ``assign free_wide = (SPAN_W + 1)'(i_free_blocks);``
      - ``assign free_wide = (SPAN_W - 1)'(i_free_blocks);``
@@ -393,7 +393,7 @@ design document gives it, and kills it.
      - killed
      -
    * - 39
-     - ``aud_ing.sv:220``
+     - ``aud_ing.sv:198``
      - ``swap_equality``
      - ``|| (i_del_valid && i_del_sta == op_r[0].desc.sta)``
      - ``|| (i_del_valid && i_del_sta != op_r[0].desc.sta)``
@@ -401,7 +401,7 @@ design document gives it, and kills it.
      - killed
      -
    * - 40
-     - ``aud_ing.sv:457``
+     - ``aud_ing.sv:382``
      - ``off_by_one``
      - ``cnt_in.amount      = MEAS_W'(1);``
      - ``cnt_in.amount      = MEAS_W'(2);``
@@ -417,7 +417,7 @@ design document gives it, and kills it.
      - killed
      -
    * - 43
-     - ``aud_ing.sv:92``
+     - ``aud_ing.sv:86``
      - ``stuck_reset``
      - ``enable_r <= '0;``
      - ``enable_r <= '1;``
