@@ -682,41 +682,13 @@ Outside these conditions the close has no fixed bound.
 ============================
 
 Egress backpressure stalls only the sources of completion records: the
-admission of descriptors whose records may need the release queue of
-``aud_ing``, and the completion walk. A stalled walk holds the busy flag of
-its queue, so lanes skip that queue and keep serving others. Free blocks
-always return once completions are taken, because releases never need a new
-block: the walk compacts in place. A radio that stops accepting MPDU beats
-stalls only its own lane.
-
-Admission in ``aud_ing`` runs in four stages: validation and occupancy read
-(stage 0), threshold (1), decision (2) and output queues (3). The ingress
-takes a descriptor when each output queue that it can use has room for it and for every descriptor in stages 0 to 3 that may
-still use that queue. A descriptor invalid at its handshake uses only the
-release queue, and stays invalid even if its station or ``NUM_STA`` changes
-before stage 0. A valid descriptor uses the enqueue and counter queues of 8
-entries. Valid data may also need a release record, because its drop is
-decided in stage 2. A valid lossless descriptor needs one only when a delete,
-a station commit or a ``NUM_STA`` change makes it invalid in stage 0, so every
-descriptor in stage 0 is counted for the release queue. A valid lossless descriptor also
-waits while no block is free.
-
-The release queue holds 13 entries. A descriptor is accepted only while the
-entries taken, the entries owed to descriptors ahead and its own entry stay
-within the limit of its kind, given in the table below.
-
-=========================  ===============
-Descriptor at the ingress  Release entries
-=========================  ===============
-Invalid                    8
-Valid data                 11
-Valid lossless             13
-=========================  ===============
-
-Records held at the egress port therefore stall invalid descriptors first and
-data three entries later. They stall a valid lossless descriptor only while
-records of lossless descriptors made invalid in stage 0 wait in the release
-queue.
+admission of invalid or dropped descriptors, and the completion walk. A
+stalled walk holds the busy flag of its queue, so lanes skip that queue and
+keep serving others. Ingress stalls only for valid lossless descriptors when no
+block is free, or while the enqueue path is full. Free blocks always return
+once completions are taken, because releases never need a new block: the
+walk compacts in place. A radio that stops accepting MPDU beats stalls only
+its own lane.
 
 The busy flag of a queue is always released. A batch with MPDUs releases it at
 its completion, which the radio must return. A batch without MPDUs is completed

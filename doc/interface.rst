@@ -456,9 +456,6 @@ station-TID (queued, outstanding and retry descriptors not yet returned), and
   ``F > 0``, whatever ``Q`` and ``H``. When ``F`` is 0 the ingress holds
   ``o_ing_tready`` low until a block is free. It is never dropped. A data
   descriptor or an invalid one is never held for a block.
-* Completion records waiting at a held egress port can hold the ingress. They
-  hold a valid lossless descriptor only while ``INVALID`` records of lossless
-  descriptors are among them.
 
 Admission decides one descriptor per cycle, and the ingress takes at most one
 descriptor every two cycles. ``F`` is reduced by one for every

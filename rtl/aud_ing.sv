@@ -365,9 +365,8 @@ module aud_ing
   // ==========================================================================
 
   // A valid lossless descriptor can still be made invalid in stage 0 by a
-  // delete, a station commit or a NUM_STA change, so every stage-0
-  // descriptor counts for the release queue. Data counts until its drop is
-  // registered in stage 3.
+  // delete or a NUM_STA change, so every stage-0 descriptor counts for the
+  // release queue. Data counts until its drop is registered in stage 3.
   assign stage_enq[0] = stage_desc[0] && !op_r[0].refused;
   assign stage_rel[0] = stage_desc[0];
   assign stage_cnt[0] = stage_desc[0] && !op_r[0].refused;
