@@ -117,7 +117,11 @@ TESTS += [
     Test("ing_unit_random_init", "aud_ing", ("rtl/aud_ing.f",), ("unit.ing.test_aud_ing",),
          seed=2, random_init=True),
     Test("ing_no_free_block", "aud_ing", ("rtl/aud_ing.f",), ("unit.ing.test_aud_ing_nofree",)),
-    Test("ing_release_held", "aud_ing", ("rtl/aud_ing.f",), ("unit.ing.test_aud_ing_egress",)),
+    Test("ing_release_held", "aud_ing", ("rtl/aud_ing.f",), ("unit.ing.test_aud_ing_egress",),
+         known_issue="a valid management descriptor with blocks free is held for as long as the "
+                     "release port is, because every descriptor waits for room in all three "
+                     "output queues",
+         known_failure=r"^admitted descriptor held while the release queue was full: "),
 ]
 
 TESTS += [

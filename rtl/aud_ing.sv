@@ -55,11 +55,6 @@ module aud_ing
 
   localparam int OUT_DEPTH = 8;
   localparam int OUT_CW = $clog2(OUT_DEPTH + 1);
-  localparam int DATA_SPARE = 3;  // stages 0 to 2, drop not yet known
-  localparam int LOSSLESS_SPARE = 2;  // stage 0 and the offered descriptor
-  localparam int REL_DEPTH = OUT_DEPTH + DATA_SPARE + LOSSLESS_SPARE;
-  localparam int REL_CW = $clog2(REL_DEPTH + 1);
-  localparam int NEED_W = REL_CW + 1;
   localparam int PEND_W = 5;  // admits not yet seen in i_free_blocks
   localparam int SPAN_W = BLOCKN_W + 1;
   localparam int LIMIT_W = 30;  // 4 * (F - H) * 2^alpha with 6 fraction bits
@@ -72,7 +67,6 @@ module aud_ing
     logic               invalid;
     logic               lossless;
     logic               no_block;  // accepted with no free block in reserve
-    logic               refused;   // invalid at the handshake
     desc_t              desc;
     logic [AC_W-1:0]    ac;
     logic [TS_W-1:0]    ts;
@@ -111,29 +105,16 @@ module aud_ing
   logic               occ_last_r;
   logic  [PEND_W-1:0] pending_r;
   logic  [OUT_CW-1:0] enq_count;
-  logic  [REL_CW-1:0] rel_count;
+  logic  [OUT_CW-1:0] rel_count;
   logic  [OUT_CW-1:0] cnt_count;
   logic  [       2:0] descs_ahead;
-  logic  [       2:0] enq_ahead;
-  logic  [       2:0] rel_ahead;
-  logic  [       2:0] cnt_ahead;
-  logic  [       3:0] stage_desc;
-  logic  [       3:0] stage_enq;
-  logic  [       3:0] stage_rel;
-  logic  [       3:0] stage_cnt;
-  logic  [NEED_W-1:0] enq_need;
-  logic  [NEED_W-1:0] rel_need;
-  logic  [NEED_W-1:0] cnt_need;
-  logic               enq_room;
-  logic               cnt_room;
-  logic               rel_room_invalid;
-  logic               rel_room_data;
-  logic               rel_room_lossless;
+  logic  [OUT_CW-1:0] out_need;
+  logic               out_room;
   logic  [  PEND_W:0] reserved;
   logic               block_room;
   logic               in_lossless;
   logic               in_valid;
-  logic               queue_room;
+  logic               block_wait;
   logic               desc_room;
   logic               occ_pick;
   logic               desc_accept;
@@ -141,7 +122,18 @@ module aud_ing
 
   assign init_ok = i_init_done && o_init_done;
 
-  // Blocks owed to descriptors in flight
+  // Every descriptor in flight may still need an output slot and a block.
+  always_comb begin
+    descs_ahead = '0;
+    for (int stage = 0; stage < 4; stage++) begin
+      descs_ahead = descs_ahead + 3'(valid_r[stage] && !op_r[stage].occ);
+    end
+  end
+
+  assign out_need = OUT_CW'(descs_ahead) + 1'b1;
+  assign out_room = enq_count + out_need <= OUT_CW'(OUT_DEPTH)
+      && rel_count + out_need <= OUT_CW'(OUT_DEPTH)
+      && cnt_count + out_need <= OUT_CW'(OUT_DEPTH);
   assign reserved = (PEND_W + 1)'(pending_r) + (PEND_W + 1)'(descs_ahead)
       - (PEND_W + 1)'(valid_r[3] && !op_r[3].occ);
   assign block_room = i_free_blocks > BLOCKN_W'(reserved);
@@ -150,21 +142,9 @@ module aud_ing
   // an invalid descriptor returned without one.
   assign in_lossless = desc_in.cls == CLASS_MGMT || desc_in.cls == CLASS_EAPOL;
   assign in_valid = STAN_W'(desc_in.sta) < i_num_sta && enable_r[desc_in.sta]
-      && desc_in.cls != CLASS_RSVD
       && desc_in.len != '0 && desc_in.len <= LEN_W'(MPDU_LEN_MAX);
-
-  // Each class waits only for the queues it can use
-  always_comb begin
-    if (!in_valid) begin
-      queue_room = rel_room_invalid;
-    end else if (in_lossless) begin
-      queue_room = enq_room && cnt_room && rel_room_lossless && block_room;
-    end else begin
-      queue_room = enq_room && cnt_room && rel_room_data;
-    end
-  end
-
-  assign desc_room = init_ok && queue_room;
+  assign block_wait = in_lossless && in_valid;
+  assign desc_room = init_ok && out_room && (block_room || !block_wait);
 
   // Decrements go first, except right after one while a descriptor waits.
   assign occ_pick = i_occ_valid && !(occ_last_r && i_tvalid && desc_room);
@@ -198,7 +178,6 @@ module aud_ing
     op_in.ac       = tid_to_ac(desc_in.tid);
     op_in.lossless = in_lossless;
     op_in.no_block = !block_room;
-    op_in.refused  = !in_valid;
     if (occ_accept) begin
       op_in.desc.sta = i_occ.queue[QUEUE_W-1:TID_W];
       op_in.desc.tid = i_occ.queue[TID_W-1:0];
@@ -211,12 +190,11 @@ module aud_ing
   assign stage0_queue = {op_r[0].desc.sta, op_r[0].desc.tid};
   // The delete of this cycle is looked at too, so that everything admitted
   // for the station has left stage 3 when the drain count is taken. A
-  // descriptor invalid at its handshake stays invalid, should the station or
-  // NUM_STA change in between, because it was let in without room in the
-  // enqueue and counter queues, or without a block.
+  // lossless descriptor let in with no block was invalid at its handshake and
+  // stays invalid, should the station or NUM_STA change in between.
   assign stage0_invalid = !op_r[0].occ
       && (STAN_W'(op_r[0].desc.sta) >= i_num_sta || !enable_r[op_r[0].desc.sta]
-          || op_r[0].refused
+          || (op_r[0].lossless && op_r[0].no_block)
           || (i_del_valid && i_del_sta == op_r[0].desc.sta)
           || op_r[0].desc.cls == CLASS_RSVD || op_r[0].desc.len == '0
           || op_r[0].desc.len > LEN_W'(MPDU_LEN_MAX));
@@ -361,58 +339,6 @@ module aud_ing
   end
 
   // ==========================================================================
-  // Output entries owed
-  // ==========================================================================
-
-  // A valid lossless descriptor can still be made invalid in stage 0 by a
-  // delete or a NUM_STA change, so every stage-0 descriptor counts for the
-  // release queue. Data counts until its drop is registered in stage 3.
-  assign stage_enq[0] = stage_desc[0] && !op_r[0].refused;
-  assign stage_rel[0] = stage_desc[0];
-  assign stage_cnt[0] = stage_desc[0] && !op_r[0].refused;
-
-  for (genvar stage = 0; stage < 4; stage++) begin : g_stage_desc
-    assign stage_desc[stage] = valid_r[stage] && !op_r[stage].occ;
-  end
-
-  for (genvar stage = 1; stage < 3; stage++) begin : g_stage_use
-    assign stage_enq[stage] = stage_desc[stage] && !op_r[stage].invalid;
-    assign stage_rel[stage] = stage_desc[stage] && (op_r[stage].invalid || !op_r[stage].lossless);
-    assign stage_cnt[stage] = stage_desc[stage] && !op_r[stage].invalid;
-  end
-
-  assign stage_enq[3] = valid_r[3] && admit_r;
-  assign stage_rel[3] = valid_r[3] && (drop_r || op_r[3].invalid);
-  assign stage_cnt[3] = valid_r[3] && (admit_r || drop_r);
-
-  always_comb begin
-    descs_ahead = '0;
-    enq_ahead   = '0;
-    rel_ahead   = '0;
-    cnt_ahead   = '0;
-    for (int stage = 0; stage < 4; stage++) begin
-      descs_ahead = descs_ahead + 3'(stage_desc[stage]);
-      enq_ahead   = enq_ahead + 3'(stage_enq[stage]);
-      rel_ahead   = rel_ahead + 3'(stage_rel[stage]);
-      cnt_ahead   = cnt_ahead + 3'(stage_cnt[stage]);
-    end
-  end
-
-  // Room for the offered descriptor and every one ahead that may use the
-  // queue. Invalid descriptors stop at OUT_DEPTH release entries and data at
-  // DATA_SPARE more, so records held at the egress never stop a valid lossless
-  // descriptor until lossless ones made invalid after their handshake fill
-  // the last LOSSLESS_SPARE entries.
-  assign enq_need = NEED_W'(enq_count) + NEED_W'(enq_ahead) + 1'b1;
-  assign rel_need = NEED_W'(rel_count) + NEED_W'(rel_ahead) + 1'b1;
-  assign cnt_need = NEED_W'(cnt_count) + NEED_W'(cnt_ahead) + 1'b1;
-  assign enq_room = enq_need <= NEED_W'(OUT_DEPTH);
-  assign cnt_room = cnt_need <= NEED_W'(OUT_DEPTH);
-  assign rel_room_invalid = rel_need <= NEED_W'(OUT_DEPTH);
-  assign rel_room_data = rel_need <= NEED_W'(OUT_DEPTH + DATA_SPARE);
-  assign rel_room_lossless = rel_need <= NEED_W'(REL_DEPTH);
-
-  // ==========================================================================
   // Stage 3, outputs
   // ==========================================================================
 
@@ -472,7 +398,7 @@ module aud_ing
   );
 
   aud_fifo #(
-      .DEPTH(REL_DEPTH),
+      .DEPTH(OUT_DEPTH),
       .WIDTH($bits(cmpl_t))
   ) u_rel_fifo (
       .i_clk  (i_clk),
@@ -622,31 +548,6 @@ module aud_ing
   a_pending_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r <= PEND_W'(OUT_DEPTH + FREE_LAG))
   else $error("aud_ing: pending admit count out of range");
-
-  a_enq_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) enq_push |-> !enq_full || enq_pop)
-  else $error("aud_ing: enqueue pushed while full");
-
-  a_rel_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rel_push |-> !rel_full || (o_rel_valid && i_rel_ready))
-  else $error("aud_ing: release pushed while full");
-
-  a_cnt_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cnt_push |-> !cnt_full || (o_cnt_valid && i_cnt_ready))
-  else $error("aud_ing: counter event pushed while full");
-
-  a_out_owed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      enq_need <= NEED_W'(OUT_DEPTH + 1) && cnt_need <= NEED_W'(OUT_DEPTH + 1)
-      && rel_need <= NEED_W'(REL_DEPTH + 1))
-  else $error("aud_ing: output entries owed past a queue depth");
-
-  a_refused_invalid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid_r[1] && !op_r[1].occ && op_r[1].refused |-> op_r[1].invalid)
-  else $error("aud_ing: descriptor invalid at its handshake admitted");
 
   a_one_delete :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

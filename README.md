@@ -364,6 +364,13 @@ pattern.
   tests check the 359 cycles under loads beyond those conditions and measure
   at most 26, 39 and 79 cycles from the last beat to the last `NO_STATION`
   (`top_close_hold_light`, `_heavy` and `_sta64`, `make test`).
+- Admission takes a descriptor only while its enqueue, release and counter
+  queues all have room for it and for every descriptor ahead of it, although
+  an admitted descriptor never uses the release queue and an invalid one uses
+  only that queue. Egress backpressure therefore holds valid descriptors too,
+  against section 6 of `doc/design.rst`. With the release port held and eight
+  INVALID records waiting, a valid management descriptor with every block free
+  was held for the whole 200-cycle hold (`ing_release_held`, `make test`).
 
 ## Aoudad-RX
 
