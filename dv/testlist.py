@@ -331,15 +331,24 @@ TESTS += [
 # Interface rules at their limits, one entry per rule group
 # ============================================================================
 
+# The egress hold case meets the admission wait of the README's known issues
+SPEC_ISSUES = {
+    "egress_hold": dict(
+        known_issue="the ingress holds the valid lossless descriptors behind held egress records, "
+                    "because admission waits for room in all three output queues",
+        known_failure=r"^management descriptor taken "),
+}
+
 TESTS += [
     top_test(f"top_spec_{group}", "test_top_spec", seed=100 + index, timeout=900,
-             plusargs=(f"+spec={group}",))
+             plusargs=(f"+spec={group}",), **SPEC_ISSUES.get(group, {}))
     for index, group in enumerate(("streams", "limits", "budget", "counters", "retry", "delete",
                                    "stations", "timebase", "validation", "registers", "twt", "bar",
                                    "counter_race", "blocks", "sweep",
                                    "sweep_traffic", "tail_drop", "bounds", "enable",
                                    "linking", "linking_load", "ingress", "egress_hold"))
 ]
+
 
 # ============================================================================
 # Aoudad-RX

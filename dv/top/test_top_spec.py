@@ -1919,6 +1919,8 @@ async def egress_hold(dut):
     await env.ingress_idle()
     await wait_for(env, lambda: env.model.held_count() <= len(lossless), 4 * capacity + 400,
                    "records of the second fill")
+    never = [desc for desc in lossless if desc.cookie not in env.model.frames]
+    assert not never, "; ".join(problems) or f"{len(never)} lossless descriptors never taken"
     await serve_all(env, 0, BE, lossless, "lossless descriptors of the second fill")
 
     # Invalid records of lossless descriptors among those waiting

@@ -371,6 +371,11 @@ pattern.
   against section 6 of `doc/design.rst`. With the release port held and eight
   INVALID records waiting, a valid management descriptor with every block free
   was held for the whole 200-cycle hold (`ing_release_held`, `make test`).
+  `top_spec_egress_hold` fails on the same wait (the management descriptor
+  held while the egress port is, `make test`). A mend
+  that counted each queue's room only for the descriptors that may use it
+  passed both but lost one counter increment in `top_spec_counter_race` and
+  failed `top_spec_bounds`, so it was taken back.
 
 ## Aoudad-RX
 
