@@ -53,25 +53,27 @@ that fails on the RTL of 1.0.
   ``aud_top`` has a reset assertion.
 
 A reading of the RTL for other places with the same causes found that the
-ingress held every descriptor until all three of its output queues had
-room, so a valid lossless descriptor waited behind egress backpressure.
-Each descriptor now waits only for the queues it can use
-(``ing_release_held``, ``top_spec_egress_hold``). The same reading found
-aging sweep opens with nothing to mark in rare races, which are listed as
-known issues, and showed that a wait listed before in ``aud_buf_free``
-cannot happen.
+ingress holds every descriptor until all three of its output queues have
+room, so a valid lossless descriptor waits behind egress backpressure
+(``ing_release_held``, ``top_spec_egress_hold``). A mend that counted the
+room of each queue only for the descriptors that may use it was made and
+taken back, because ``top_spec_counter_race`` then found an admission
+missing from its counter and ``top_spec_bounds`` failed, and the wait is a
+known issue. The same reading found aging sweep opens with nothing to mark
+in rare races, which are listed as known issues, and showed that a wait
+listed before in ``aud_buf_free`` cannot happen.
 
-``make soak`` seed 2 then ran past its drain bound of 400,000 cycles with
-3,040 frames in 20 queues, where overdue data frames lay between management
-frames. No queue was stuck, but each visit of the aging sweep read its whole
-queue to release a few frames. The queue state now keeps a flag that every
+On the RTL with that admission mend, ``make soak`` seed 2 ran past its
+drain bound of 400,000 cycles with 3,040 frames in 20 queues, where overdue
+data frames lay between management frames. No queue was stuck, but each
+visit of the aging sweep read its whole queue to release a few frames. The queue state now keeps a flag that every
 new data frame is marked, and a visit that opens with it stops at the first
 new frame it does not release (``top_stress_marked_drain``).
 
-The reader open of a batch now follows the window open handshake by a
-cycle, so that the window grant of ``aud_bat`` no longer reaches the
-arbiter of ``aud_buf`` in the same cycle through ``aud_agg``. The first
-MPDU comes as early as before.
+The reader open of a batch was moved a cycle after the window open
+handshake, so that the window grant of ``aud_bat`` would not reach the
+arbiter of ``aud_buf`` through ``aud_agg`` in the same cycle. It was taken
+back, because ``top_target_fairness`` then measured 3.26% against its 3%.
 
 The layout flow changed as follows. The router's wiring check is in the
 layout report again. The unit port delays come from the timing of the
