@@ -300,19 +300,7 @@ The read stops at the first new data frame that is neither released nor
 overdue, because new frames are in admission order. A marked frame past the
 released prefix therefore ends the read too once it is no longer overdue
 (after ``LIFETIME`` was raised or cleared). An overdue marked frame behind the
-64 released ones is read again at the next visit, unless that visit finds
-every new data frame of the queue marked. The queue state keeps a marked
-flag for this, set by a sweep commit whose read covered every new frame and
-left no new data frame unmarked, and cleared by any data enqueue. Lane
-commits and walk ends leave it, because they take frames from the front or
-return them to the retries, which every visit reads whole. A visit that
-opens with the flag set stops at the first new frame it does not release.
-Otherwise a queue of marked data frames between management frames, which
-needs one visit per data run, would be read whole at every one of them, and
-its drain would take time quadratic in its length. The flag for the commit
-comes from a per-context note of data enqueued since the sweep's own reader
-open, because a lane's reader open can reach a queue that the sweep holds
-and clear the queue's own enqueue flag. A waiting peek takes the next
+64 released ones is read again at every visit until it reaches the head. A waiting peek takes the next
 grant of the queue-state pipeline after one cycle, so a pass over ``NUM_STA``
 stations takes at most 16 x ``NUM_STA`` cycles, and 8 x ``NUM_STA`` when the
 pipeline is otherwise idle, plus up to two cycles per posted or forced peek,

@@ -563,11 +563,6 @@ apply to it.
 A full pass stays far below 32 seconds, half the wrap of the 16-bit
 admission time stamp.
 
-A visit reads every retry of the queue. Once a visit has read every unsent
-new frame and left every unsent data frame marked, each later visit reads
-only the new frames it releases and the one after them, until a data frame
-is admitted to the queue or the queue is emptied.
-
 A released frame that already had a sequence number leaves a gap in the
 client's reorder window. The block then queues one BlockAckReq (section 6.4).
 When the first frames of a queue are expired, the batch header's ``ssn`` may or

@@ -273,7 +273,7 @@ design document gives it, and kills it.
      - killed
      -
    * - 20
-     - ``aud_buf_qstate.sv:495``
+     - ``aud_buf_qstate.sv:478``
      - ``swap_add_sub``
      - ``nxt.send.slot  = {1'b0, cm_last_new[SLOT_W-1:0]} + 1'b1;``
      - ``nxt.send.slot  = {1'b0, cm_last_new[SLOT_W-1:0]} - 1'b1;``
@@ -313,7 +313,7 @@ design document gives it, and kills it.
      - waived
      - Equivalent, see section 7
    * - 26
-     - ``aud_agg_sweep.sv:676``
+     - ``aud_agg_sweep.sv:648``
      - ``swap_add_sub``
      - ``used_retries_r <= used_retries_r + 1'b1;``
      - ``used_retries_r <= used_retries_r - 1'b1;``

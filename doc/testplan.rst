@@ -164,11 +164,8 @@ Lifetime, aging sweep (5.3)    ``agg_unit`` (``test_sweep``), ``top_review``   `
                                ``agg_unit`` (``test_sweep_skip_storm``,
                                ``test_sweep_post_turns``,
                                ``test_sweep_pass_posted``),
-                               ``agg_sweep_lossless_head``
-                               (``marked_runs_between_lossless``),
                                ``top_stress_directed``
-                               (``marked_heads_against_expired_queue``),
-                               ``top_stress_marked_drain``
+                               (``marked_heads_against_expired_queue``)
 Batch tag (5.4)                ``top_plan_cases``
                                (``cx_repeat_after_empty_batches``),
                                ``top_reset`` (``reset_mid_traffic``)
@@ -284,7 +281,6 @@ Two lanes skipping marked heads close together  ``agg_unit``
                                                 (``test_sweep_skip_pair``)
 Forced sweep visit whose open is refused        ``agg_unit``
                                                 (``test_sweep_skip_refused``)
-4,096 frames made overdue by one commit         ``top_stress_marked_drain``
 ==============================================  ======================================  =======================
 
 5. Error cases

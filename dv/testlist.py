@@ -323,8 +323,6 @@ TESTS += [
              plusargs=("+stress=delete_traffic",)),
     top_test("top_stress_bar_after_delete", "test_top_stress", seed=94, timeout=600,
              plusargs=("+stress=bar_after_delete",)),
-    top_test("top_stress_marked_drain", "test_top_stress", seed=96, timeout=600,
-             plusargs=("+stress=marked_drain",)),
 ]
 
 # ============================================================================

@@ -26,10 +26,7 @@ module aud_agg_open
     input  logic     i_rd_open_ready,
     output queue_t   o_rd_open_queue,
     input  logic     i_rd_info_valid,
-    // A lane reads every frame it may send, so the marked flag is the sweep's.
-    // verilator lint_off UNUSEDSIGNAL
     input  rd_info_t i_rd_info,
-    // verilator lint_on UNUSEDSIGNAL
     input  logic     i_commit_valid,
     input  logic     i_commit_ready,
 

@@ -170,9 +170,6 @@ module aud_agg_sweep
   ptr_t                       last_new_r;
   logic                       floor_found_r;
   logic         [   TS_W-1:0] floor_ts_r;
-  logic                       marked_r;
-  logic                       unmarked_r;
-  logic                       cut_r;
 
   // Beat stage
   logic                       beat_valid_r;
@@ -185,7 +182,6 @@ module aud_agg_sweep
   logic                       take;
   logic                       need_mark;
   logic                       young;
-  logic                       rest_marked;
   logic                       beat_go;
   logic                       accept;
   logic                       scan_done;
@@ -569,10 +565,7 @@ module aud_agg_sweep
   // New frames are in admission order, so the scan stops at the first new
   // data frame that is neither released nor overdue. A marked frame that is
   // no longer overdue ends it as well. Overdue frames past the 64 released
-  // are read again at every visit, because a later one may be unmarked,
-  // unless the open found every new data frame marked. The scan then stops
-  // at the first new frame it does not release, so that a queue of marked
-  // frames behind management frames is not read whole at every visit. An
+  // are read again at every visit, because a later one may be unmarked. An
   // empty snapshot has no last beat, so the info alone ends the scan.
   assign accept = i_rd_valid && o_rd_ready;
   assign o_rd_ready = (state_r == W_SCAN) && !last_in_r && !stop_r
@@ -584,27 +577,6 @@ module aud_agg_sweep
   assign take = in_prefix_r && expired && (expired_r != EXP_W'(SWEEP_MAX));
   assign need_mark = !take && overdue && !beat_slot_r.expired;
   assign young = !beat_retry_r && (beat_slot_r.cls == CLASS_DATA) && !overdue && !take;
-  assign rest_marked = marked_r && !beat_retry_r && !take;
-
-  // New frames left unmarked, for the queue's marked flag at the commit
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || state_r == W_RD_OPEN) begin
-      marked_r   <= 1'b0;
-      unmarked_r <= 1'b0;
-      cut_r      <= 1'b0;
-    end else begin
-      if (i_rd_info_valid) begin
-        marked_r <= i_rd_info.marked;
-      end
-      if (beat_go && !beat_retry_r && (beat_slot_r.cls == CLASS_DATA) && !take
-          && !beat_slot_r.expired && !need_mark) begin
-        unmarked_r <= 1'b1;
-      end
-      if (beat_go && young && !marked_r) begin
-        cut_r <= 1'b1;
-      end
-    end
-  end
 
   // Floor: the first data frame kept and not overdue. Retries come in
   // admission order ahead of new frames, so none kept behind it is older.
@@ -667,7 +639,7 @@ module aud_agg_sweep
         last_in_r <= 1'b1;
       end
       if (beat_go) begin
-        if (young || rest_marked) begin
+        if (young) begin
           stop_r <= 1'b1;
         end
         if (take) begin
@@ -713,7 +685,6 @@ module aud_agg_sweep
     o_commit.floor_valid = 1'b1;
     o_commit.floor_none  = !floor_found_r;
     o_commit.floor_ts    = floor_ts_r;
-    o_commit.marked      = !unmarked_r && !cut_r;
     o_commit.queue       = queue_r;
     o_commit.retries     = used_retries_r;
     o_commit.fresh       = used_fresh_r;
@@ -791,13 +762,6 @@ module aud_agg_sweep
   a_rsp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_open_rsp_valid |-> state_r == W_RSP)
   else $error("aud_agg_sweep: unexpected open response");
-
-  // The queue's marked flag holds for every new frame read
-  a_marked_holds :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      beat_go && marked_r && !beat_retry_r && beat_slot_r.cls == CLASS_DATA
-      |-> beat_slot_r.expired)
-  else $error("aud_agg_sweep: unmarked new data frame in queue %0h opened as marked", queue_r);
 
   a_beat_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> !last_in_r)

@@ -83,7 +83,6 @@ module aud_buf
   logic      [   CTX_W-1:0]                      open_rsp_ctx;
   logic                                          wstart_rsp_valid;
   snap_t                                         rsp_state;
-  logic                                          rsp_marked;
   logic                                          wend_rsp_valid;
   wend_rsp_t                                     wend_rsp;
 
@@ -165,7 +164,6 @@ module aud_buf
       .o_open_rsp_ctx    (open_rsp_ctx),
       .o_wstart_rsp_valid(wstart_rsp_valid),
       .o_rsp_state       (rsp_state),
-      .o_rsp_marked      (rsp_marked),
       .o_wend_rsp_valid  (wend_rsp_valid),
       .o_wend_rsp        (wend_rsp),
       .o_qevt_valid      (o_qevt_valid),
@@ -268,7 +266,6 @@ module aud_buf
 
     assign o_rd_beat[ctx].retry = (part != 2'd2);
     assign o_info_valid[ctx]    = start;
-    assign o_info[ctx].marked   = rsp_marked;
     assign o_info[ctx].retries  = rsp_state.retries;
     assign o_info[ctx].fresh    = rsp_state.fresh;
 

@@ -42,7 +42,6 @@ package aud_buf_pkg;
     logic               floor_none;   // no unmarked data frame
     logic [TS_W-1:0]    floor_ts;     // else none is older
     logic               enq_open;     // data enqueued since the last open
-    logic               marked;       // every unsent new data frame carries a mark
     logic               chain;        // the queue owns at least one block
     logic [BLOCK_W-1:0] head;
     xptr_t              tail;         // next free slot, slot 1 to 4

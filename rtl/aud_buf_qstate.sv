@@ -59,7 +59,6 @@ module aud_buf_qstate
     output logic      [CTX_W-1:0] o_open_rsp_ctx,
     output logic                  o_wstart_rsp_valid,
     output snap_t                 o_rsp_state,
-    output logic                  o_rsp_marked,
     output logic                  o_wend_rsp_valid,
     output wend_rsp_t             o_wend_rsp,
 
@@ -324,38 +323,26 @@ module aud_buf_qstate
   // A commit that takes every frame of its snapshot leaves in front a frame
   // that its reader never saw. The first enqueue to the queue after the open
   // is that frame, so its head is kept per context until the commit.
-  //
-  // Data enqueued after a context's open is also noted per context, because
-  // the queue's own flag is cleared by any open, and a lane's reader open can
-  // reach a queue that the sweep holds.
   logic   [N_CTX-1:0] late_wait_r;
-  logic   [N_CTX-1:0] late_data_r;
   queue_t [N_CTX-1:0] late_queue_r;
   head_t  [N_CTX-1:0] late_head_r;
   logic   [N_CTX-1:0] late_wait_nxt;
-  logic   [N_CTX-1:0] late_data_nxt;
   queue_t [N_CTX-1:0] late_queue_nxt;
   head_t  [N_CTX-1:0] late_head_nxt;
 
   always_comb begin
     late_wait_nxt  = late_wait_r;
-    late_data_nxt  = late_data_r;
     late_queue_nxt = late_queue_r;
     late_head_nxt  = late_head_r;
     for (int ctx = 0; ctx < N_CTX; ctx++) begin
       if (s2_valid_r && s2_op_r.kind == QOP_OPEN && s2_op_r.ctx == CTX_W'(ctx)) begin
         late_wait_nxt[ctx]  = 1'b1;
-        late_data_nxt[ctx]  = 1'b0;
         late_queue_nxt[ctx] = s2_op_r.queue;
       end
-      if (s2_valid_r && s2_op_r.kind == QOP_ENQ && late_queue_r[ctx] == s2_op_r.queue) begin
-        if (late_wait_r[ctx]) begin
-          late_wait_nxt[ctx] = 1'b0;
-          late_head_nxt[ctx] = head_of(s2_op_r.slot.ts, s2_op_r.slot.cls);
-        end
-        if (s2_op_r.slot.cls == CLASS_DATA) begin
-          late_data_nxt[ctx] = 1'b1;
-        end
+      if (s2_valid_r && s2_op_r.kind == QOP_ENQ && late_wait_r[ctx]
+          && late_queue_r[ctx] == s2_op_r.queue) begin
+        late_wait_nxt[ctx] = 1'b0;
+        late_head_nxt[ctx] = head_of(s2_op_r.slot.ts, s2_op_r.slot.cls);
       end
     end
   end
@@ -363,10 +350,8 @@ module aud_buf_qstate
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       late_wait_r <= '0;
-      late_data_r <= '0;
     end else begin
       late_wait_r <= late_wait_nxt;
-      late_data_r <= late_data_nxt;
     end
   end
 
@@ -451,7 +436,6 @@ module aud_buf_qstate
         // Floor of the sweep, set by the first data frame after a clean read
         if (s2_op_r.slot.cls == CLASS_DATA) begin
           nxt.enq_open = 1'b1;
-          nxt.marked   = 1'b0;
           if (cur.floor_none) begin
             nxt.floor_none = 1'b0;
             nxt.floor_ts   = s2_op_r.slot.ts;
@@ -478,7 +462,6 @@ module aud_buf_qstate
           nxt.floor_valid = 1'b1;
           nxt.floor_none  = s2_op_r.commit.floor_none && !cur.enq_open;
           nxt.floor_ts    = s2_op_r.commit.floor_ts;
-          nxt.marked      = s2_op_r.commit.marked && !late_data_r[s2_op_r.ctx];
         end else if (cm_retries != '0 || cm_fresh != '0) begin
           nxt.floor_valid = 1'b0;
         end
@@ -563,7 +546,6 @@ module aud_buf_qstate
   logic [BLOCK_W-1:0] s3_link_block_r;
   logic [BLOCK_W-1:0] s3_link_next_r;
   snap_t s3_rsp_state_r;
-  logic s3_rsp_marked_r;
   wend_rsp_t s3_wend_rsp_r;
   logic s3_qevt_r;
   qevt_t s3_qevt_data_r;
@@ -583,7 +565,6 @@ module aud_buf_qstate
 
   always_ff @(posedge i_clk) begin
     s3_state_r <= nxt;
-    s3_rsp_marked_r <= cur.marked;
     s3_rsp_state_r <= '{
         head: cur.head,
         send: cur.send,
@@ -620,7 +601,6 @@ module aud_buf_qstate
   assign o_open_rsp_ctx     = s3_ctx_r;
   assign o_wstart_rsp_valid = s3_valid_r && s3_kind_r == QOP_WSTART;
   assign o_rsp_state        = s3_rsp_state_r;
-  assign o_rsp_marked       = s3_rsp_marked_r;
   assign o_wend_rsp_valid   = s3_valid_r && s3_kind_r == QOP_WEND;
   assign o_wend_rsp         = s3_wend_rsp_r;
 

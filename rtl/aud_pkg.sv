@@ -253,7 +253,6 @@ package aud_pkg;
 
   // Queue snapshot returned at open
   typedef struct packed {
-    logic               marked;   // every unsent new data frame carries a mark
     logic [DESCN_W-1:0] retries;
     logic [DESCN_W-1:0] fresh;
   } rd_info_t;
@@ -263,7 +262,6 @@ package aud_pkg;
     logic               floor_valid;  // sweep only, sets the queue's floor
     logic               floor_none;   // no data frame left unmarked
     logic [TS_W-1:0]    floor_ts;     // else the oldest, or the open's time unit
-    logic               marked;       // sweep only, no unsent new data frame unmarked
     queue_t             queue;
     logic [MPDUN_W-1:0] retries;   // retry slots consumed, expired included
     logic [MPDUN_W-1:0] fresh;     // new slots consumed, expired included

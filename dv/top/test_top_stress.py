@@ -14,7 +14,6 @@ from model.records import (BE, BK, DATA, DROPPED, EXPIRED, INVALID, MGMT, N_RADI
                            RETRY_LIMIT, STATUS_NAME, VI, VO)
 from tb import regs
 from tb.env import CLOCK_NS, start_env
-from tb.service import TU_US, announce, now_us, statuses, wait_until_us
 from tb.stress import Settings, Stress, trace_queue
 
 # +stress=random for the seeds, +stress=cases for the reduced cases
@@ -794,93 +793,3 @@ async def delete_under_traffic(dut):
     await env.check_quiescent()
     assert finished, f"delete of station {DELETE_STATION} still busy {DELETE_LIMIT} cycles" \
                      f" into traffic to it"
-
-
-# ============================================================================
-# Marked frames released without reading the queue again
-# ============================================================================
-
-# Section 5.3: a visit releases at most 64 expired frames at the head and
-# reads the frames behind them only while one of them may need a mark. Once
-# a visit has marked every frame of a queue, each later visit reads the
-# frames it releases and one more.
-MARKED_STATION  = 3
-MARKED_TID      = 6
-MARKED_FRAMES   = 4096
-MARKED_NUM_STA  = 16
-MARKED_TICK_DIV = 2
-MARKED_RELEASE  = 64      # frames released per visit
-MARKED_WALK     = 64 + 2 * MARKED_RELEASE  # allowance per release walk and its records
-MARKED_LIMIT    = 400000
-
-
-def marked_bound(frames, num_sta):
-    """Cycles from the LIFETIME commit until the last record, read as section 5.3 allows.
-
-    The first visit opens the queue and reads every frame. Each later visit
-    opens it and reads its 64 released frames and one more, after the next
-    pass has come round. Every visit is followed by the walk of its release.
-    """
-    visits = -(-frames // MARKED_RELEASE)
-    first = 64 + 2 * frames + MARKED_WALK
-    later = 16 * num_sta + 64 + 2 * (MARKED_RELEASE + 1) + MARKED_WALK
-    return first + (visits - 1) * later
-
-
-@stress_test("marked_drain")
-async def marked_queue_drain(dut):
-    """Every frame of a long queue expires at once and is released 64 per visit.
-
-    A LIFETIME commit makes all 4,096 data frames of a sleeping station
-    overdue together. The reads allowed by section 5.3 bound the time to the
-    last EXPIRED record. A sweep that read the whole queue again at every
-    visit would need about 4,096 x 4,096 / 128 cycles of reads alone.
-    """
-    env = await start_env(dut, watchdog_cycles=1000000)
-    bound = marked_bound(MARKED_FRAMES, MARKED_NUM_STA)
-    announce(env, "marked drain", [
-        f"NUM_STA {MARKED_NUM_STA}, so a pass with no queue opened takes"
-        f" {16 * MARKED_NUM_STA} cycles or fewer",
-        f"TICK_DIV {MARKED_TICK_DIV}, so a time unit is {TU_US * MARKED_TICK_DIV} cycles and"
-        f" the frames reach LIFETIME 1 soon after they are admitted",
-        f"station {MARKED_STATION} asleep on radio 0 with {MARKED_FRAMES} 100-byte data frames"
-        f" on TID {MARKED_TID}, ALPHA 7 so that admission takes every one, and no radio"
-        f" request, so that only the aging sweep returns them",
-        f"LIFETIME 0 on VO while the frames are admitted, committed to 1 two time units"
-        f" after the last one, so that every frame is overdue at the first visit",
-        f"bound {bound} cycles from the commit to the last record: 64 + 2 cycles per frame"
-        f" for the first visit, then per visit a pass of {16 * MARKED_NUM_STA} cycles, 64"
-        f" for the open and 2 per frame for 65 frames read, and an allowance of"
-        f" {MARKED_WALK} cycles per visit for the release walk and its records",
-    ])
-    await env.set_num_sta(MARKED_NUM_STA)
-    await env.set_tick_div(MARKED_TICK_DIV)
-    await env.configure_ac(VO, alpha=7, lifetime=0)
-    await env.configure_station(MARKED_STATION, StationConfig(
-        enable=True, radios=0b001, sleep=True, max_bytes=1 << 20, max_mpdus=64))
-    await env.cycles(40)
-    descs = [env.send(MARKED_STATION, MARKED_TID, 100) for _ in range(MARKED_FRAMES)]
-    await env.ingress_idle()
-    last = await now_us(env)
-    await wait_until_us(env, (last // TU_US + 3) * TU_US, MARKED_TICK_DIV)
-
-    await env.configure_ac(VO, lifetime=1)
-    start = env.cycle
-    while env.model.held_count() and env.cycle - start < MARKED_LIMIT:
-        await env.wait_cycles(64)
-    took = env.cycle - start
-    held = env.model.held_count()
-    env.report("marked queue drain", [
-        ("frames", MARKED_FRAMES),
-        ("commit to last record", f"{took} cycles" if not held else
-         f"{held} frames still held after {took} cycles"),
-        ("bound", f"{bound} cycles"),
-        ("records", dict(statuses(env, descs))),
-    ])
-    await env.configure_station(MARKED_STATION, StationConfig(
-        enable=True, radios=0b001, max_bytes=1 << 20, max_mpdus=64))
-    await env.drain(limit=MARKED_LIMIT)
-    await env.check_quiescent()
-    assert statuses(env, descs) == Counter(EXPIRED=MARKED_FRAMES), \
-        f"records {dict(statuses(env, descs))}, every frame EXPIRED expected"
-    assert took <= bound, f"last record {took} cycles after the LIFETIME commit, bound {bound}"

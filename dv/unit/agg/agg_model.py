@@ -59,11 +59,11 @@ MPDU_HDR = Struct(("reserved", 14), ("tag", 8), ("reserved0", 12), ("ssn", 12), 
 MPDU = Struct(("mgmt", 1), ("retry", 1), ("sn", 12), ("len", 14), ("addr", 36))
 CAND = Struct(("sta", 10), ("tid", 3), ("deficit", 32))
 OPEN_RSP = Struct(("ssn", 12), ("next_sn", 12), ("win", 2))
-RD_INFO = Struct(("marked", 1), ("retries", 17), ("fresh", 17))
+RD_INFO = Struct(("retries", 17), ("fresh", 17))
 SLOT = Struct(("addr", 36), ("len", 14), ("cookie", 32), ("cls", 2), ("ts", 16), ("sn", 12),
               ("retry", 4), ("expired", 1))
 RD_BEAT = Struct(("ptr", 16), ("retry", 1), ("last", 1), ("slot", SLOT.width))
-COMMIT = Struct(("floor_valid", 1), ("floor_none", 1), ("floor_ts", 16), ("marked", 1), ("queue", 13), ("retries", 11), ("fresh", 11), ("last_new", 16))
+COMMIT = Struct(("floor_valid", 1), ("floor_none", 1), ("floor_ts", 16), ("queue", 13), ("retries", 11), ("fresh", 11), ("last_new", 16))
 BATCH_REC = Struct(("queue", 13), ("radio", 2), ("sweep", 1), ("tag", 8), ("ac", 2),
                    ("expired", 7), ("retries", 11), ("fresh", 11), ("first_sn", 12),
                    ("estimate", 32))
@@ -160,7 +160,6 @@ class Queue:
     floor_valid: bool = False  # from the last sweep commit, as the buffer keeps it
     floor_none: bool = False   # no unmarked data frame
     floor_ts: int = 0
-    marked: bool = False       # every new data frame marked, as the buffer keeps it
 
     def snapshot(self):
         return [(frame, True) for frame in self.retries] + [(frame, False) for frame in self.fresh]
@@ -237,12 +236,10 @@ def predict_read(snapshot, ssn, next_sn, win, lifetime, now_tu, budget_first, bu
     return result
 
 
-def predict_sweep(snapshot, lifetime, now_tu, marked=False):
+def predict_sweep(snapshot, lifetime, now_tu):
     """Expired prefix (retries, fresh, last new pointer, count) and pointers to mark.
 
-    The scan ends at the first new data frame that is neither released nor
-    overdue, and at the first new frame not released when the open found
-    every new data frame marked.
+    The scan ends at the first new data frame that is neither released nor overdue.
     """
     used_retries = used_fresh = last_new = count = 0
     marks = []
@@ -258,8 +255,6 @@ def predict_sweep(snapshot, lifetime, now_tu, marked=False):
                 last_new = frame.ptr
             continue
         in_prefix = False
-        if marked and not retry:
-            break
         if is_overdue(frame, lifetime, now_tu) and not frame.expired:
             marks.append(frame.ptr)
         if not retry and frame.cls == CLASS_DATA and not is_overdue(frame, lifetime, now_tu):

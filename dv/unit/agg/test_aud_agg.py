@@ -15,8 +15,8 @@ from unit.agg.agg_model import (
     EMPTY, HEAD, LEAD_US, MPDU, MPDU_HDR, N_AC, N_CAND, N_CTX, N_RADIO, OP_BUDGET, OPEN_RSP, PEEK,
     RCP_OP, RD_BEAT, RD_INFO, RECIP, RSN_DISABLED, RSN_EXPIRED, RSN_NO_STATION, SENT, SN_MOD,
     STA_WR, SWEEP_MAX, TXOP_MAX, WIN_SIZE, Frame, Queue, airtime, budget_bytes, deficit_span,
-    field_of, head_of, is_expired, is_overdue, lossless, pack_array, predict_read, predict_sweep,
-    recheck, recip_of, sweep_judgement, tid_to_ac)
+    field_of, head_of, is_expired, lossless, pack_array, predict_read, predict_sweep, recheck,
+    recip_of, sweep_judgement, tid_to_ac)
 
 CLOCK_NS = 2
 FORCED = "forced"
@@ -108,7 +108,6 @@ class Context:
         self.snapshot = []
         self.info_at = None
         self.info = 0
-        self.marked = False
         self.beat_at = None
         self.streaming = False
         self.index = 0
@@ -610,9 +609,7 @@ class Bench:
             else:
                 self.skipped.discard(index)
 
-        ctx.info = RD_INFO.pack(marked=int(queue.marked), retries=len(queue.retries),
-                                fresh=len(queue.fresh))
-        ctx.marked = queue.marked
+        ctx.info = RD_INFO.pack(retries=len(queue.retries), fresh=len(queue.fresh))
         ctx.info_at = self.cycle + INFO_LATENCY
         ctx.beat_at = ctx.info_at + BEAT_LATENCY
         ctx.streaming = True
@@ -620,7 +617,7 @@ class Bench:
         ctx.presenting = False
         if c == SWEEP:
             lifetime = self.ac_cfg[tid_to_ac(index & 7)]["lifetime"]
-            ctx.sweep = predict_sweep(ctx.snapshot, lifetime, self.now_tu, queue.marked)
+            ctx.sweep = predict_sweep(ctx.snapshot, lifetime, self.now_tu)
 
     def apply_commit(self, index, retries, fresh):
         queue = self.queue(index)
@@ -726,22 +723,6 @@ class Bench:
         queue.floor_valid = bool(commit["floor_valid"])
         queue.floor_none = bool(commit["floor_none"])
         queue.floor_ts = commit["floor_ts"]
-
-        # Marked flag: every new data frame left carries a mark. It must hold,
-        # stay once the open found it, and be set by a scan that read every new
-        # frame. Data enqueued during the read clears it, as in the buffer.
-        left = [frame for frame, retry in ctx.snapshot if not retry][fresh:]
-        holds = all(frame.cls != CLASS_DATA or frame.expired for frame in left)
-        young = any(frame.cls == CLASS_DATA and not is_overdue(frame, lifetime, self.now_tu)
-                    for frame in left)
-        if commit["marked"] and not holds:
-            self.error(f"sweep commit of queue {ctx.rd_queue} marked with an unmarked frame left")
-        if ctx.marked and not commit["marked"]:
-            self.error(f"sweep commit of queue {ctx.rd_queue} dropped its marked flag")
-        if not ctx.marked and holds and not young and not commit["marked"]:
-            self.error(f"sweep commit of queue {ctx.rd_queue} not marked after a full read")
-        later = queue.fresh[len([1 for _, retry in ctx.snapshot if not retry]):]
-        queue.marked = bool(commit["marked"]) and all(frame.cls != CLASS_DATA for frame in later)
 
         # Peeks of the queue taken before the commit do not open it again
         self.exp_opens = deque(entry for entry in self.exp_opens if entry[0] != ctx.rd_queue)
@@ -971,8 +952,6 @@ def fill(bench, index, count, length=(60, 1600), retries=0, ssn=0, win=2, classe
                             sn=(ssn + n) % SN_MOD if n < retries else 0,
                             retry_count=1 if n < retries else 0, expired=n < expired)
         (queue.retries if n < retries else queue.fresh).append(frame)
-        if n >= retries and cls == CLASS_DATA:
-            queue.marked = False
         if queue.floor_none and cls == CLASS_DATA:
             queue.floor_none = False
             queue.floor_ts = frame.ts

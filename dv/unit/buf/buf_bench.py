@@ -13,8 +13,8 @@ from cocotb.types import LogicArray
 from unit.buf.buf_model import (
     BEAT_BITS, COMMIT_BITS, INFO_BITS, N_BLOCK, N_CTX, N_QUEUE, QUEUE_W, SEG_OUT_NEW,
     SEG_OUT_RETRY, WALK_COMPLETE, WALK_FLUSH, Model, cookie_of, failed, make_slot, marked,
-    pack_commit, pack_dec, pack_enq, pack_walk, unmarked_data, unpack_beat, unpack_info,
-    unpack_peek, unpack_qevt, unpack_state, unpack_wbeat)
+    pack_commit, pack_dec, pack_enq, pack_walk, unpack_beat, unpack_info, unpack_peek,
+    unpack_qevt, unpack_state, unpack_wbeat)
 
 CLOCK_NS = 2
 
@@ -135,12 +135,8 @@ class Context:
         self.bench.log_op("open", self.queue, self.bench.head_key(self.queue))
         self.state = "info"
 
-    def on_info(self, flag, retries, fresh):
+    def on_info(self, retries, fresh):
         bench = self.bench
-        # The marked flag claims every unsent new data frame carries a mark
-        assert not flag or not any(unmarked_data(word) for new, word in self.expected
-                                   if not new), \
-            f"ctx {self.ctx} info marked for queue {self.queue} with an unmarked data frame"
         assert (retries, fresh) == (
             sum(1 for flag, _ in self.expected if flag),
             sum(1 for flag, _ in self.expected if not flag)), \
@@ -188,14 +184,7 @@ class Context:
         fresh = self.consume - retries
         last_new = self.ptrs[self.consume - 1] if fresh else 0
         floor = self.floor if self.ctx == SWEEP else (0, 0, 0)
-        marked = int(self.ctx == SWEEP and self.marked_after(fresh))
-        return pack_commit(self.queue, retries, fresh, last_new, floor, marked), retries, fresh
-
-    def marked_after(self, fresh):
-        """Whether the sweep leaves every new data frame of its snapshot marked."""
-        state = self.bench.model.queue(self.queue)
-        count = sum(1 for flag, _ in self.expected if not flag)
-        return not any(unmarked_data(word) for word in state.fresh[fresh:count])
+        return pack_commit(self.queue, retries, fresh, last_new, floor), retries, fresh
 
     def on_commit(self):
         bench = self.bench

@@ -88,30 +88,24 @@ def pack_enq(queue, slot):
     return (queue << SLOT_BITS) | slot
 
 
-def pack_commit(queue, retries, fresh, last_new, floor=(0, 0, 0), marked=0):
+def pack_commit(queue, retries, fresh, last_new, floor=(0, 0, 0)):
     floor_valid, floor_none, floor_ts = floor
     value = (floor_valid << 1 | floor_none) << TS_W | floor_ts
-    value = (value << 1) | marked
     value = (value << QUEUE_W) | queue
     value = (value << MPDUN_W) | retries
     value = (value << MPDUN_W) | fresh
     return (value << PTR_W) | last_new
 
 
-COMMIT_BITS = 3 + TS_W + QUEUE_W + 2 * MPDUN_W + PTR_W
-INFO_BITS = 1 + 2 * COUNT_W
+COMMIT_BITS = 2 + TS_W + QUEUE_W + 2 * MPDUN_W + PTR_W
+INFO_BITS = 2 * COUNT_W
 BEAT_BITS = PTR_W + 2 + SLOT_BITS
 WBEAT_BITS = 2 + 1 + SLOT_BITS
 
 
 def unpack_info(value, ctx):
-    """Marked flag, retries and unsent new frames of one context's info."""
     word = (value >> (ctx * INFO_BITS)) & mask(INFO_BITS)
-    return word >> (2 * COUNT_W), (word >> COUNT_W) & mask(COUNT_W), word & mask(COUNT_W)
-
-
-def unmarked_data(word):
-    return field_of(word, CLASS_LSB, CLASS_W) == CLASS_DATA and not word >> EXPIRED_BIT & 1
+    return word >> COUNT_W, word & mask(COUNT_W)
 
 
 def unpack_beat(value, ctx):

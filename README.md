@@ -109,8 +109,8 @@ this release and what was not.
 The last release is version 1.0 (`VERSION` reads 0x0001_0000). This tree
 reads 0x0001_0001 for release 1.1, which carries the mends listed in
 `doc/release.rst` and has been laid out and checked as recorded there. It is
-not cut, because two unit layouts miss the clock on the candidate take
-(known issue). A release is cut
+not cut, because two unit layouts miss the clock on the candidate take and
+`make soak` seed 2 misses its drain bound (known issues). A release is cut
 from a commit on which `.ci/run` and the release checks above pass,
 `make budgets` first and its port delays committed:
 
