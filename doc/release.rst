@@ -66,9 +66,12 @@ listed before in ``aud_buf_free`` cannot happen.
 On the RTL with that admission mend, ``make soak`` seed 2 ran past its
 drain bound of 400,000 cycles with 3,040 frames in 20 queues, where overdue
 data frames lay between management frames. No queue was stuck, but each
-visit of the aging sweep read its whole queue to release a few frames. The queue state now keeps a flag that every
-new data frame is marked, and a visit that opens with it stops at the first
-new frame it does not release (``top_stress_marked_drain``).
+visit of the aging sweep read its whole queue to release a few frames. A
+queue-state flag that every new data frame is marked, with which a visit
+stops at the first new frame it does not release, passed that seed. On the
+RTL without the admission mend seed 3 then failed with ``TXOP_SHORT`` for a
+queue the reference model held empty, whose cause was not found in time,
+so the flag was taken back and the slow drain is a known issue.
 
 The reader open of a batch was moved a cycle after the window open
 handshake, so that the window grant of ``aud_bat`` would not reach the

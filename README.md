@@ -109,8 +109,8 @@ this release and what was not.
 The last release is version 1.0 (`VERSION` reads 0x0001_0000). This tree
 reads 0x0001_0001 for release 1.1, which carries the mends listed in
 `doc/release.rst` and has been laid out and checked as recorded there. It is
-not cut, because two unit layouts miss the clock on the candidate take and
-`make soak` seed 2 misses its drain bound (known issues). A release is cut
+not cut, because unit layouts miss the clock on paths across units (known
+issues). A release is cut
 from a commit on which `.ci/run` and the release checks above pass,
 `make budgets` first and its port delays committed:
 
@@ -264,12 +264,18 @@ pattern.
   held up to 67,000 cycles, with their queues not servable meanwhile. No bound
   of the specification applies, and `top_stress_delete_traffic` checks that a
   delete under steady traffic ends (5,186 cycles).
-- An aging sweep visit releases at most 64 frames. Overdue frames behind
-  them are read again at the next visit unless every new data frame of the
-  queue carried a mark when the visit opened, and a data frame enqueued
-  since then clears that flag, so a queue of many overdue frames that keeps
-  receiving data lengthens every pass that opens it (`doc/interface.rst`,
-  section 5.3 counts each frame read).
+- An aging sweep visit releases at most 64 frames, and overdue frames marked
+  behind them are read again at every visit until they reach the head, so a
+  queue of many overdue frames behind a management frame lengthens every pass
+  that opens it (`doc/interface.rst`, section 5.3 counts each frame read).
+  Queues in which runs of overdue data frames lie between management frames
+  need a visit per run and are read whole at each. On an RTL with the
+  admission mend that was taken back, `make soak` seed 2 ran past its
+  400,000-cycle drain that way, with 3,040 frames in 20 queues and no queue
+  stuck. A queue-state flag that stops a visit at the first new frame it
+  does not release passed that seed, but seed 3 then failed with
+  `TXOP_SHORT` for a queue the reference model held empty, so it was taken
+  back too.
 - The floor of the aging sweep at a lossless head takes its record of data
   enqueued during a visit from the queue's own flag, which any reader open
   clears. When a lane's reader open reaches a queue that the sweep holds, a
