@@ -14,8 +14,8 @@ Aoudad-TM Releases
 
 ``VERSION`` reads 0x0001_0001 in this tree for release 1.1, which holds the
 RTL of release 1.0 with the mends of section 1.2. It has been laid out and
-checked as section 1.3 records, but it is not cut, because two unit layouts
-miss the clock on the candidate take. This and the other known issues of
+checked as section 1.3 records, but it is not cut, because unit layouts
+miss the clock on paths across units. This and the other known issues of
 ``README.md`` stand for this tree.
 
 1.2 Changes from release 1.0
@@ -90,28 +90,28 @@ KLayout deck runs in ``make drc-aud_<unit>``.
 --------------
 
 The checks below were run on 2026-12-22 on the RTL of this tree, on the
-shared 8-core machine with other runs beside them.
+shared 8-core machine with other runs beside them, unless the table says
+otherwise.
 
 =======================  =================================================
 Make target              Result
 =======================  =================================================
 ``.ci/run``              CI_RESULT
-``make budgets``         Worst slack of the whole block at the layout
-                         size -26.1 ps, on the reset into ``aud_atf``,
-                         every other path met (``syn/README.rst``,
-                         section 2.1)
-``make synth``           Missed at 2,083 ps by 78 ps in the layout
-                         estimate, 452,500 cells, 93,458 registers,
-                         717,724 um², 104 SRAM and 1,108 register-file
-                         macros
-``make pnr``             Five of seven units pass. ``aud_atf`` misses
-                         setup by 18.0 ps and ``aud_agg`` by 116.3 ps at
-                         WC. Every net routed, no router DRC violation or
-                         wiring fault, each routed netlist proved equal to
-                         its RTL (``syn/README.rst``, section 4)
-``make drc-aud_csr``     DRC_RESULT
-``make gate``            GATE_RESULT
+``make synth``           SYNTH_RESULT
 ``make soak``            All four seeds pass (section 1.4)
+``make budgets``         Run on the RTL with the three changes of section
+                         1.2 that were taken back. Worst slack of the
+                         whole block -26.1 ps, on the reset into
+                         ``aud_atf`` (``syn/README.rst``, section 2.1)
+``make pnr``             PNR_RESULT
+``make drc-aud_csr``     796 markers of four rules that are not listed,
+                         on a layout of ``aud_csr`` with the same RTL and
+                         earlier port delays (``syn/README.rst``, section
+                         3.2)
+``make gate``            Not run on this RTL. The X check passed on the
+                         netlists of the RTL with the admission and reader
+                         open changes, and ``top_smoke`` on the full-size
+                         netlist was stopped unfinished each time
 =======================  =================================================
 
 1.4 Soak
@@ -125,17 +125,18 @@ cycle and the wall time.
 ======  ======  ===========  ==========  ==========  =============
 Seed    Result  Full buffer  Last phase  Cycles      Wall time (s)
 ======  ======  ===========  ==========  ==========  =============
-1       Pass    141,771      71,795      1,259,324   798
-2       Pass    136,765      58,786      1,244,766   736
-3       Pass    144,095      74,833      1,234,551   759
-4       Pass    142,080      65,495      1,224,132   754
+1       Pass    132,991      72,775      1,404,757   769
+2       Pass    134,456      66,557      1,395,269   741
+3       Pass    140,621      62,581      1,209,612   694
+4       Pass    138,619      71,360      1,440,985   814
 ======  ======  ===========  ==========  ==========  =============
 
 1.5 Checks not run
 ------------------
 
-``make model`` was not run on this RTL. The KLayout deck was run on
-``aud_csr`` alone, for its run time on the larger units
+``make model`` and ``make gate`` were not run on this RTL, for lack of
+time once the changes of section 1.2 had been taken back. The KLayout deck
+was run on ``aud_csr`` alone, for its run time on the larger units
 (``syn/README.rst``, section 3.2). The checks that section 2.4 lists as not
 run for release 1.0 were not run for this tree either, for the same
 reasons, except the deck.

@@ -148,8 +148,8 @@ target clock.
 | Cells, registers, area, full size | | 452,500 cells, 93,458 registers, 717,724 um^2 | `make synth` |
 | RAM macros, full size | | 104 SRAM (2,048 x 39), 1,108 register files (128 x 64) | `make synth` |
 | Unit layouts at 64 stations and 1,024 blocks | every net routed, no DRC, no negative slack at WC and BC | 5 of 7 units pass. `aud_atf` (-18.0 ps) and `aud_agg` (-116.3 ps) miss setup at WC on the candidate take (known issue). Every net routed, no router DRC violation or wiring fault, each routed netlist proved equal to its RTL | `make pnr` |
-| Synthesized netlists from unknown values, RTL of release 1.0 | every control output known after reset, `top_smoke` passes | both pass: every control output known after reset at the layout size, `top_smoke` on the full-size netlist with the same simulated time as on the RTL | `make gate` |
-| Stress seeds of about 200,000 descriptors each, every mode change interleaved | no hang, no descriptor lost or duplicated | all 4 seeds pass (195,551 to 218,928 descriptors returned) | `make soak` |
+| Synthesized netlists from unknown values, RTL of release 1.0 | every control output known after reset, `top_smoke` passes | both passed on release 1.0. Not run on this RTL (`doc/release.rst`, section 1.5) | `make gate` |
+| Stress seeds of about 200,000 descriptors each, every mode change interleaved | no hang, no descriptor lost or duplicated | all 4 seeds pass (201,013 to 209,979 descriptors returned) | `make soak` |
 
 The unit layouts of `make pnr` at 64 stations and 1,024 blocks give the
 figures below (slack in ps, area of cells and macros in um^2, cells after
