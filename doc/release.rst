@@ -97,7 +97,9 @@ otherwise.
 Make target              Result
 =======================  =================================================
 ``.ci/run``              CI_RESULT
-``make synth``           SYNTH_RESULT
+``make synth``           Met at 2,083 ps by 1 ps in the layout estimate,
+                         449,835 cells, 92,964 registers, 717,217 um², 104
+                         SRAM and 1,108 register-file macros
 ``make soak``            All four seeds pass (section 1.4)
 ``make budgets``         Run on the RTL with the three changes of section
                          1.2 that were taken back. Worst slack of the

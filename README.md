@@ -144,8 +144,8 @@ target clock.
 | Line and branch coverage of the RTL, the tests of `make coverage` on Verilator | 90% each, every cover point hit | 99.5% of lines, 99.1% of branches, all 36 cover points hit | `make coverage` |
 | Proofs at 4 stations and 16 blocks | | 4 jobs by k-induction, 1 bounded to depth 14, all pass | `make formal` |
 | Protocol models | no error | three models explored in full, no error (ring-update model: 558,904 states) | `make model` |
-| Clock at the slow corner, full size, synthesis with a layout estimate, reset timed | 480 MHz | missed by 78 ps at 2,083 ps, on the TWT lead-time difference of `aud_atf_cfg` (known issue) | `make synth` |
-| Cells, registers, area, full size | | 452,500 cells, 93,458 registers, 717,724 um^2 | `make synth` |
+| Clock at the slow corner, full size, synthesis with a layout estimate, reset timed | 480 MHz | met, +1 ps at 2,083 ps | `make synth` |
+| Cells, registers, area, full size | | 449,835 cells, 92,964 registers, 717,217 um^2 | `make synth` |
 | RAM macros, full size | | 104 SRAM (2,048 x 39), 1,108 register files (128 x 64) | `make synth` |
 | Unit layouts at 64 stations and 1,024 blocks | every net routed, no DRC, no negative slack at WC and BC | 5 of 7 units pass. `aud_atf` (-18.0 ps) and `aud_agg` (-116.3 ps) miss setup at WC on the candidate take (known issue). Every net routed, no router DRC violation or wiring fault, each routed netlist proved equal to its RTL | `make pnr` |
 | Synthesized netlists from unknown values, RTL of release 1.0 | every control output known after reset, `top_smoke` passes | both passed on release 1.0. Not run on this RTL (`doc/release.rst`, section 1.5) | `make gate` |
@@ -303,7 +303,8 @@ pattern.
 - The layout runs unit by unit at 64 stations and 1,024 blocks, not as one
   block at full size, because the full block is far past 40,000 cells
   (`syn/README.rst`). The full size is timed by the synthesis estimate
-  only, which misses the clock by 78 ps on this RTL (above).
+  only, which meets the clock by 1 ps on this RTL. Estimates of earlier RTL
+  of this tree ranged from +48 ps to -78 ps (`make synth`).
 - One mutant is waived on an argument and two are proved equivalent
   (`doc/mutants.rst`).
 - The candidate take runs from a scheduler ring through the lane logic of
@@ -324,13 +325,6 @@ pattern.
   (`syn/README.rst`, section 3.2). The deck has not been run on the other
   six units, because it needs an estimated 2.5 hours or more on `aud_atf`,
   and its latch-up rule is left out (over 26 minutes on `aud_csr` alone).
-- The full-size synthesis estimate misses the clock by 78 ps, on the
-  difference of the time and a station's TWT start in `aud_atf_cfg`
-  (`now_r` of `aud_atf` to `lead_gap8_r`), a path this RTL does not change.
-  Estimates of the same path on earlier RTL of this tree met the clock by 5
-  to 48 ps, and missed it by 9 ps before the last aging sweep change
-  (`make synth`). The subtraction takes a 32-bit time that fans out
-  across the scheduler, and no RTL mend has been tried yet.
 - The unit port delays of `make budgets` come from the timing of the whole
   block at the layout size with ideal clocks. Each unit's maximum delays
   count from copies of the clock that take the mean insertion delay of the
