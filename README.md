@@ -307,16 +307,19 @@ pattern.
   of this tree ranged from +48 ps to -78 ps (`make synth`).
 - One mutant is waived on an argument and two are proved equivalent
   (`doc/mutants.rst`).
-- The candidate take runs from a scheduler ring through the lane logic of
-  `aud_agg` and back into the rings in one cycle, across three unit
-  layouts. It has 190.4 ps in the timing of the whole block with ideal wires
-  and clocks, and the port delays keep 104.2 ps on each side of every unit
-  boundary, so `aud_agg` misses setup by 116.3 ps at WC and 43.7 ps at BC on
-  it and `aud_atf` by 18.0 ps at WC (`make pnr`). A second layout run was
-  made after the reader open was moved off a path of the same kind, which
-  had failed `aud_agg` and `aud_bat` in the first. Returning the take from
-  registers of `aud_atf` (one cycle more per take) was tried and made
-  `top_sched_events_toggle` fail, so it is not in this tree.
+- Two paths cross unit layouts in one cycle. The reader open runs from the
+  records of `aud_agg` through the window grant of `aud_bat` and the lane
+  logic of `aud_agg` into the arbiter of `aud_buf`, and the candidate take
+  from a scheduler ring through the lane logic of `aud_agg` back into the
+  rings (190.4 ps in the timing of the whole block, against 104.2 ps kept
+  on each side of every unit boundary). In the last `make pnr` `aud_agg`
+  misses setup by 515.9 ps at WC and 471.8 ps at BC on the reader open,
+  whose port delays come from a budget run on an RTL in which it ended at
+  registers. Two earlier runs had failed on the same two paths (`aud_agg`
+  by 116.3 ps and `aud_atf` by 18.0 ps on the take). Moving the reader open
+  a cycle after the window grant moved `top_target_fairness` to 3.26%, and
+  returning the take from registers of `aud_atf` made
+  `top_sched_events_toggle` fail, so both were taken back.
 - The platform's KLayout DRC deck runs in `make drc-aud_<unit>`, not in
   `make pnr`. On `aud_csr` it leaves 796 markers of M4.S.5, M5.S.5, M4.S.3
   and M4.S.4 between the router's wire ends and via pads, by rules of the
