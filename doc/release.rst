@@ -105,7 +105,12 @@ Make target              Result
                          1.2 that were taken back. Worst slack of the
                          whole block -26.1 ps, on the reset into
                          ``aud_atf`` (``syn/README.rst``, section 2.1)
-``make pnr``             PNR_RESULT
+``make pnr``             Six of seven units pass. ``aud_agg`` misses
+                         setup by 515.9 ps at WC on the reader open.
+                         Every net routed, no router DRC violation or
+                         wiring fault. Three units were laid out with the
+                         port files of an earlier budget run
+                         (``syn/README.rst``, section 4)
 ``make drc-aud_csr``     796 markers of four rules that are not listed,
                          on a layout of ``aud_csr`` with the same RTL and
                          earlier port delays (``syn/README.rst``, section

@@ -147,24 +147,26 @@ target clock.
 | Clock at the slow corner, full size, synthesis with a layout estimate, reset timed | 480 MHz | met, +1 ps at 2,083 ps | `make synth` |
 | Cells, registers, area, full size | | 449,835 cells, 92,964 registers, 717,217 um^2 | `make synth` |
 | RAM macros, full size | | 104 SRAM (2,048 x 39), 1,108 register files (128 x 64) | `make synth` |
-| Unit layouts at 64 stations and 1,024 blocks | every net routed, no DRC, no negative slack at WC and BC | 5 of 7 units pass. `aud_atf` (-18.0 ps) and `aud_agg` (-116.3 ps) miss setup at WC on the candidate take (known issue). Every net routed, no router DRC violation or wiring fault, each routed netlist proved equal to its RTL | `make pnr` |
+| Unit layouts at 64 stations and 1,024 blocks | every net routed, no DRC, no negative slack at WC and BC | 6 of 7 units pass. `aud_agg` misses setup by 515.9 ps at WC on the reader open (known issue). Every net routed, no router DRC violation or wiring fault, each routed netlist checked proved equal to its RTL | `make pnr` |
 | Synthesized netlists from unknown values, RTL of release 1.0 | every control output known after reset, `top_smoke` passes | both passed on release 1.0. Not run on this RTL (`doc/release.rst`, section 1.5) | `make gate` |
 | Stress seeds of about 200,000 descriptors each, every mode change interleaved | no hang, no descriptor lost or duplicated | all 4 seeds pass (201,013 to 209,979 descriptors returned) | `make soak` |
 
 The unit layouts of `make pnr` at 64 stations and 1,024 blocks give the
 figures below (slack in ps, area of cells and macros in um^2, cells after
-routing without fill, decap and tap cells). `syn/README.rst` gives the
-synthesis figures of each unit and the port constraints.
+routing without fill, decap and tap cells). `aud_buf`, `aud_rcp` and
+`aud_bat` were laid out with the port files of an earlier budget run, on
+the same RTL of their own. `syn/README.rst` gives the synthesis figures of
+each unit and the port constraints.
 
 | Unit | Cells | Area | Macros | Setup WC | Hold WC | Setup BC | Hold BC | Router DRC | Unrouted nets | Wiring faults | Routed netlist |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| aud_ing | 16,386 | 3,119 | 4 | +331.6 | +89.0 | +480.8 | +18.9 | 0 | 0 | 0 | equal to RTL |
+| aud_ing | 14,029 | 2,812 | 4 | +371.5 | +90.2 | +504.4 | +23.4 | 0 | 0 | 0 | equal to RTL |
 | aud_buf | 111,892 | 44,925 | 92 | +117.7 | +71.1 | +329.4 | +7.6 | 0 | 0 | 0 | equal to RTL |
-| aud_rcp | 58,816 | 7,266 | 0 | +311.9 | +63.6 | +593.3 | +10.5 | 0 | 0 | 0 | equal to RTL |
-| aud_atf | 467,607 | 58,098 | 4 | -18.0 | +69.7 | +304.4 | +20.3 | 0 | 0 | 0 | equal to RTL |
-| aud_agg | 54,234 | 7,133 | 2 | -116.3 | +88.5 | -43.7 | +19.3 | 0 | 0 | 0 | equal to RTL |
+| aud_rcp | 58,816 | 7,266 | 0 | +311.9 | +63.5 | +593.3 | +10.5 | 0 | 0 | 0 | equal to RTL |
+| aud_atf | 468,565 | 58,052 | 4 | +1.2 | +72.6 | +281.7 | +15.8 | 0 | 0 | 0 | ATF_EQUIV |
+| aud_agg | 54,089 | 7,122 | 2 | -515.9 | +90.1 | -471.8 | +18.2 | 0 | 0 | 0 | equal to RTL |
 | aud_bat | 68,301 | 11,681 | 12 | +57.3 | +82.8 | +317.9 | +14.3 | 0 | 0 | 0 | equal to RTL |
-| aud_csr | 9,880 | 2,887 | 6 | +193.2 | +89.8 | +485.5 | +20.1 | 0 | 0 | 0 | equal to RTL |
+| aud_csr | 9,970 | 2,899 | 6 | +93.7 | +95.8 | +393.9 | +21.8 | 0 | 0 | 0 | equal to RTL |
 
 ## Known issues
 
