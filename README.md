@@ -147,7 +147,7 @@ target clock.
 | Clock at the slow corner, full size, synthesis with a layout estimate, reset timed | 480 MHz | met, +1 ps at 2,083 ps | `make synth` |
 | Cells, registers, area, full size | | 449,835 cells, 92,964 registers, 717,217 um^2 | `make synth` |
 | RAM macros, full size | | 104 SRAM (2,048 x 39), 1,108 register files (128 x 64) | `make synth` |
-| Unit layouts at 64 stations and 1,024 blocks | every net routed, no DRC, no negative slack at WC and BC | 6 of 7 units pass. `aud_agg` misses setup by 515.9 ps at WC on the reader open (known issue). Every net routed, no router DRC violation or wiring fault, each routed netlist checked proved equal to its RTL | `make pnr` |
+| Unit layouts at 64 stations and 1,024 blocks | every net routed, no DRC, no negative slack at WC and BC | 6 of 7 units pass. `aud_agg` misses setup by 515.9 ps at WC on the reader open (known issue). Every net routed, no router DRC violation or wiring fault, each routed netlist proved equal to its RTL | `make pnr` |
 | Synthesized netlists from unknown values, RTL of release 1.0 | every control output known after reset, `top_smoke` passes | both passed on release 1.0. Not run on this RTL (`doc/release.rst`, section 1.5) | `make gate` |
 | Stress seeds of about 200,000 descriptors each, every mode change interleaved | no hang, no descriptor lost or duplicated | all 4 seeds pass (201,013 to 209,979 descriptors returned) | `make soak` |
 
@@ -163,7 +163,7 @@ each unit and the port constraints.
 | aud_ing | 14,029 | 2,812 | 4 | +371.5 | +90.2 | +504.4 | +23.4 | 0 | 0 | 0 | equal to RTL |
 | aud_buf | 111,892 | 44,925 | 92 | +117.7 | +71.1 | +329.4 | +7.6 | 0 | 0 | 0 | equal to RTL |
 | aud_rcp | 58,816 | 7,266 | 0 | +311.9 | +63.5 | +593.3 | +10.5 | 0 | 0 | 0 | equal to RTL |
-| aud_atf | 468,565 | 58,052 | 4 | +1.2 | +72.6 | +281.7 | +15.8 | 0 | 0 | 0 | ATF_EQUIV |
+| aud_atf | 468,565 | 58,052 | 4 | +1.2 | +72.6 | +281.7 | +15.8 | 0 | 0 | 0 | equal to RTL |
 | aud_agg | 54,089 | 7,122 | 2 | -515.9 | +90.1 | -471.8 | +18.2 | 0 | 0 | 0 | equal to RTL |
 | aud_bat | 68,301 | 11,681 | 12 | +57.3 | +82.8 | +317.9 | +14.3 | 0 | 0 | 0 | equal to RTL |
 | aud_csr | 9,970 | 2,899 | 6 | +93.7 | +95.8 | +393.9 | +21.8 | 0 | 0 | 0 | equal to RTL |
