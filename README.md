@@ -110,9 +110,8 @@ The last release is version 1.0 (`VERSION` reads 0x0001_0000). This tree
 reads 0x0001_0001 for release 1.1, which carries the mends listed in
 `doc/release.rst` and has been laid out and checked as recorded there. It is
 not cut, because unit layouts miss the clock on paths across units (known
-issues). A release is cut
-from a commit on which `.ci/run` and the release checks above pass,
-`make budgets` first and its port delays committed:
+issues). A release is cut from a commit on which `.ci/run` and the release
+checks above pass, `make budgets` first and its port delays committed:
 
 ```
 .ci/run
