@@ -8,7 +8,7 @@ import cocotb
 from cocotb.triggers import Timer
 
 from model.aud_model import LEAD_US, RETURNED, StationConfig
-from model.records import NO_STATION, REASON_NAME, STATUS_NAME
+from model.records import BE, NO_STATION, REASON_NAME, STATUS_NAME
 
 from . import regs
 from .env import CLOCK_NS
@@ -79,6 +79,25 @@ async def wait_until_us(env, target, tick_div):
 # ============================================================================
 # Traffic
 # ============================================================================
+
+
+async def lose_one_each(env, stations, settle=80, ac=BE, tid=0, length=200, txop=60000):
+    """Each station loses one frame on radio 0 while i_bar_ready[0] is low.
+
+    Gives the descriptors sent. The radio's BlockAckReq port stays paused.
+    """
+    radio = env.radios[0]
+    radio.bar.pause = True
+    descs = [env.send(sta, tid, length) for sta in stations]
+    await env.ingress_idle()
+    await env.cycles(settle)
+    for _ in stations:
+        _, beats, batch = await radio.request_batch(ac, txop)
+        assert batch is not None, f"no batch, reason {REASON_NAME[reason(beats)]}"
+        radio.complete(batch, bitmap=[])
+        await radio.accepted(batch)
+    await env.cycles(2000)
+    return descs
 
 
 class Feeder:

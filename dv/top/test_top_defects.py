@@ -15,8 +15,8 @@ from model.records import BE, DATA, EAPOL, MGMT, N_BLOCK, N_RADIO, REASON_NAME, 
 from tb import regs
 from tb.completions import CompletionTimes
 from tb.env import start_env
-from tb.service import (TU_US, Feeder, announce, now_us, reason, station, statuses,
-                        wait_until_us)
+from tb.service import (TU_US, Feeder, announce, lose_one_each, now_us, reason, station,
+                        statuses, wait_until_us)
 
 # One testlist entry per group selects its tests with +defect=<group>
 SELECTED = cocotb.plusargs.get("defect")
@@ -417,16 +417,7 @@ async def bar_deferred(dut):
     await env.rate_source.wait()
     await env.cycles(80)
     radio = env.radios[0]
-    radio.bar.pause = True
-    frames = [env.send(sta, 0, 200) for sta in stations]
-    await env.ingress_idle()
-    await env.cycles(100)
-    for _ in stations:
-        _, beats, batch = await radio.request_batch(BE, 60000)
-        assert batch is not None, f"no batch, reason {REASON_NAME[reason(beats)]}"
-        radio.complete(batch, bitmap=[])
-        await radio.accepted(batch)
-    await env.cycles(2000)
+    frames = await lose_one_each(env, stations, settle=100)
     assert statuses(env, frames) == Counter(RETRY_LIMIT=3), \
         f"frames {dict(statuses(env, frames))}, all RETRY_LIMIT expected"
     early = [entry for entry in env.model.bars_seen if entry[0] == 0]

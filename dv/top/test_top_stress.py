@@ -14,6 +14,7 @@ from model.records import (BE, BK, DATA, DROPPED, EXPIRED, INVALID, MGMT, N_RADI
                            RETRY_LIMIT, STATUS_NAME, VI, VO)
 from tb import regs
 from tb.env import CLOCK_NS, start_env
+from tb.service import lose_one_each
 from tb.stress import Settings, Stress, trace_queue
 
 # +stress=random for the seeds, +stress=cases for the reduced cases
@@ -619,18 +620,9 @@ async def retry_limit_raised_with_requests_waiting(dut):
     for sta in (1, 2, 3, 4):
         await env.set_rates(sta, 20000)
     radio = env.radios[0]
-    radio.bar.pause = True
 
     # Two requests fill the radio
-    for sta in (1, 2):
-        env.send(sta, 0, 200)
-    await env.ingress_idle()
-    await env.cycles(80)
-    for _ in range(2):
-        _, _, batch = await radio.request_batch(BE, 60000)
-        radio.complete(batch, bitmap=[])
-        await radio.accepted(batch)
-    await env.cycles(2000)
+    await lose_one_each(env, (1, 2))
     limited = sorted(frame.desc.sta for frame in env.model.frames.values()
                      if frame.state == RETURNED and frame.status == RETRY_LIMIT)
     assert limited == [1, 2], f"RETRY_LIMIT returns of stations {limited}, 1 and 2 expected"
@@ -691,16 +683,7 @@ async def bar_after_delete_on_new_radio(dut):
                                                        max_bytes=1 << 20, max_mpdus=8))
         await env.set_rates(sta, 20000)
     radio = env.radios[0]
-    radio.bar.pause = True
-    for sta in (1, 2, 3):
-        env.send(sta, 0, 200)
-    await env.ingress_idle()
-    await env.cycles(80)
-    for _ in range(3):
-        _, _, batch = await radio.request_batch(BE, 60000)
-        radio.complete(batch, bitmap=[])
-        await radio.accepted(batch)
-    await env.cycles(2000)
+    await lose_one_each(env, (1, 2, 3))
 
     # Delete, then the same queue on radio 1
     await env.delete_station(3)
