@@ -329,12 +329,19 @@ TESTS += [
 # Interface rules at their limits, one entry per rule group
 # ============================================================================
 
-# The egress hold case meets the admission wait of the README's known issues
+# The egress hold and admission cases meet the admission wait of the README's known issues
+HELD_LOSSLESS = (r"(?:management|EAPOL) descriptor \d+ taken held over \d+ cycles after its offer"
+                 r" with \d+ fill records waiting, at most \d+ expected")
+
 SPEC_ISSUES = {
     "egress_hold": dict(
         known_issue="the ingress holds the valid lossless descriptors behind held egress records, "
                     "because admission waits for room in all three output queues",
         known_failure=r"^management descriptor taken "),
+    "egress_admit": dict(
+        known_issue="management and EAPOL descriptors are held at the ingress, with F far above 0, "
+                    "once 10 INVALID and DROPPED records wait at the held egress port",
+        known_failure=rf"^{HELD_LOSSLESS}(?:; {HELD_LOSSLESS})*(?:\n|$)"),
 }
 
 TESTS += [
@@ -344,7 +351,8 @@ TESTS += [
                                    "stations", "timebase", "validation", "registers", "twt", "bar",
                                    "counter_race", "blocks", "sweep",
                                    "sweep_traffic", "tail_drop", "bounds", "enable",
-                                   "linking", "linking_load", "ingress", "egress_hold"))
+                                   "linking", "linking_load", "ingress", "egress_hold",
+                                   "egress_admit", "egress_counters", "egress_reset"))
 ]
 
 

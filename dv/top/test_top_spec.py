@@ -10,12 +10,12 @@ import cocotb
 from cocotb.triggers import RisingEdge
 from cocotbext.axi import AxiStreamFrame
 
-from model.aud_model import RETURNED, StationConfig
+from model.aud_model import APB_SLACK, RELEASING, RETURNED, StationConfig
 from model.records import (BE, BK, CLASS_RSVD, DATA, DROPPED, EAPOL, FLUSHED, INVALID, MGMT,
-                           NO_STATION, OK, RETRY_LIMIT, STATUS_NAME, TXOP_SHORT, VI, VO,
-                           BarRequest, Completion, mpdu_cost)
+                           NO_STATION, OK, RETRY_LIMIT, STATUS_NAME, TID_TO_AC, TXOP_SHORT, VI,
+                           VO, BarRequest, Completion, mpdu_cost)
 from tb import regs
-from tb.env import start_env
+from tb.env import INIT_CYCLES, start_env
 from tb.radio import MEASURED_MAX
 from tb.service import reason
 from tb.traffic import host_traffic, setup_stations
@@ -1972,4 +1972,429 @@ async def egress_hold(dut):
     await env.set_headroom(64)
     await env.configure_ac(BK, alpha=0)
     await finish(env)
+    assert not problems, "; ".join(problems)
+
+
+# ============================================================================
+# Admission, counters and reset while the egress port is held (sections 4, 10.5, 12)
+# ============================================================================
+
+# With HEADROOM 63 blocks below the buffer size, 4 x (F - H) is at most 252, so
+# BK data under ALPHA -8 is DROPPED for every F. BE data under ALPHA 7 is
+# admitted while F > H, which the model is sure of while fewer than 51 blocks
+# are in use, because F can lag by 12.
+MIXED_HEADROOM = 16384 - 63
+DROP_STA       = 12
+DISABLED_STA   = 13
+MIXED_AFTER    = 12
+COUNTER_ROUNDS = 20
+COUNTER_HOLD   = 1000
+COUNTER_POST   = 6
+RESET_ROUNDS   = 6
+RESET_HOLD     = 600
+
+# Station, TID, class and expected status of descriptors returned at once
+MIXED_FILL = (
+    (FAR_STA, 1, DATA, INVALID),
+    (DROP_STA, 1, DATA, DROPPED),
+    (DISABLED_STA, 0, MGMT, INVALID),
+    (HOLD_STA, 0, CLASS_RSVD, INVALID),
+)
+
+# Valid descriptors, all admitted
+MIXED_VALID = (
+    (HOLD_STA, 0, MGMT, "management"),
+    (EAPOL_STA, 0, EAPOL, "EAPOL"),
+    (HOLD_STA, 0, DATA, "data"),
+)
+
+# One round of the counter case: station, TID, class
+COUNTER_ROUND = (
+    (HOLD_STA, 0, MGMT), (HOLD_STA, 0, DATA), (EAPOL_STA, 0, EAPOL), (DROP_STA, 1, DATA),
+    (HOLD_STA, 0, DATA), (DISABLED_STA, 0, DATA), (HOLD_STA, 0, CLASS_RSVD),
+)
+
+# Counter commands in turn: station, AC, command
+COUNTER_OPS = (
+    (DROP_STA, BK, regs.CNT_SNAPSHOT),
+    (EAPOL_STA, BE, regs.CNT_SNAPSHOT),
+    (HOLD_STA, BE, regs.CNT_CLEAR),
+    (HOLD_STA, BE, regs.CNT_SNAPSHOT),
+    (DISABLED_STA, BE, regs.CNT_SNAPSHOT),
+)
+
+
+async def mixed_setup(env):
+    for sta in (HOLD_STA, EAPOL_STA, DROP_STA):
+        await env.configure_station(sta, station(max_mpdus=64))
+        await env.set_rates(sta, RATE_TOP)
+    await env.set_num_sta(HOLD_NUM_STA)
+    await env.set_headroom(MIXED_HEADROOM)
+    await env.configure_ac(BK, alpha=-8)
+    await env.configure_ac(BE, alpha=7)
+    await env.cycles(COMMIT_BOUND + 4)
+
+
+def wrong_statuses(env, expected):
+    wrong = Counter()
+    for desc, want in expected.values():
+        seen = status(env, desc) if desc.cookie in env.model.frames else None
+        if seen != want:
+            wrong[(STATUS_NAME[want], "none" if seen is None else STATUS_NAME[seen])] += 1
+    return [f"{count} records {seen}, expected {want}"
+            for (want, seen), count in sorted(wrong.items())]
+
+
+def ownership(env, records_before=0):
+    """Problems with the records since records_before against the descriptors taken."""
+    records = len(env.egress_cycles) - records_before
+    taken = len(env.model.frames)
+    if records != taken:
+        return [f"{records} completion records for {taken} descriptors taken"]
+    return []
+
+
+async def offer_valid(env, watch, kind, index, waiting, expected, worst, problems):
+    """Offer one valid descriptor and note its wait. Gives it when still held."""
+    sta, tid, cls, name = kind
+    desc = env.descriptor(sta, tid, 100, cls)
+    expected[desc.cookie] = (desc, OK)
+    wait = await offer(env, watch, desc, HELD_CYCLES)
+    if cls != DATA and not within(wait, TAKE_CYCLES):
+        problems.append(f"{name} descriptor {index} taken {shown(wait)} cycles after its offer"
+                        f" with {waiting} fill records waiting, at most {TAKE_CYCLES} expected")
+    if wait is None:
+        worst[f"{name} held"] = HELD_CYCLES
+        return desc
+    worst[name] = max(worst[name], wait)
+    await wait_for(env, lambda: desc.cookie in env.model.frames, 16, "ingress monitor", step=1)
+    assert cls != DATA or state(env, desc).admitted, \
+        f"data descriptor {index} not surely admitted by the model, the set-up is wrong"
+    return None
+
+
+async def valid_after_fill(env, watch, kind, capacity, expected, worst, problems):
+    for index in range(MIXED_AFTER):
+        held = await offer_valid(env, watch, kind, capacity + index, capacity, expected, worst,
+                                 problems)
+        if held is not None:
+            return held
+    return None
+
+
+async def release_held(env, watch, egress, held, capacity, rows):
+    """Release the port, let the held descriptor in and wait for every fill record."""
+    if held is None:
+        await egress.release()
+    else:
+        wait = await resume(env, watch, egress, held)
+        rows.append(("restart after a release", shown(wait)))
+    await env.ingress_idle()
+    await wait_for(env, lambda: not env.model.held_count() or all(
+        frame.state != RELEASING for frame in env.model.held()), 4 * capacity + 400,
+        "fill records")
+
+
+@spec_test("egress_admit")
+async def egress_admission(dut):
+    """Valid descriptors pass while invalid and dropped records wait at a held egress port.
+
+    A first fill of descriptors returned at once (INVALID from a station at
+    or above NUM_STA, a disabled station and the reserved class, DROPPED BK
+    data) counts how many are taken before the ingress holds one. With the
+    port held again, as many fill descriptors alternate with management,
+    EAPOL and admitted BE data descriptors, and management descriptors
+    follow the fill. EAPOL and data descriptors then each follow a fill of
+    their own. F stays far above 0, so section 4.3 admits every management
+    and EAPOL descriptor, and each must be taken within the ingress pace of
+    two cycles. Section 4.3 never holds a data descriptor for a block but
+    says nothing of waiting records, so the wait of an admitted data
+    descriptor is reported only. The specification gives no number of
+    records that may wait, so a fill descriptor beyond the first fill's
+    count may wait, and the restart after the release is reported only.
+    After the release every descriptor must come back exactly once with the
+    status of sections 4.1 and 4.3.
+    """
+    env = await start(dut, watchdog_cycles=200000)
+    watch = IngressWatch(env)
+    egress = EgressHold(env)
+    await mixed_setup(env)
+    expected = {}
+    rows, problems = [], []
+
+    # Records the egress side takes before the ingress is held
+    await egress.hold()
+    capacity, stuck = await fill(env, watch, MIXED_FILL, FILL_LIMIT, expected)
+    rows.append(("fill descriptors taken before the hold", capacity))
+    assert stuck is not None, f"ingress still taking after {FILL_LIMIT} records held"
+    wait = await resume(env, watch, egress, stuck)
+    rows.append(("first fill, restart after the release", shown(wait)))
+    await wait_for(env, lambda: not env.model.held_count(), 4 * capacity + 400,
+                   "records of the first fill")
+
+    # Valid descriptors between fill descriptors, then management after the fill
+    await egress.hold()
+    worst, held = Counter(), None
+    for index in range(capacity):
+        kind = MIXED_VALID[index % len(MIXED_VALID)]
+        held = await offer_valid(env, watch, kind, index, index, expected, worst, problems)
+        if held is not None:
+            break
+        sta, tid, cls, want = MIXED_FILL[index % len(MIXED_FILL)]
+        desc = env.descriptor(sta, tid, 100, cls)
+        expected[desc.cookie] = (desc, want)
+        assert await offer(env, watch, desc, HELD_CYCLES) is not None, \
+            f"fill descriptor {index} held with {index} records waiting, the first fill" \
+            f" took {capacity}"
+    if held is None:
+        held = await valid_after_fill(env, watch, MIXED_VALID[0], capacity, expected, worst,
+                                      problems)
+
+    # A further fill descriptor may wait
+    if held is None:
+        further = env.descriptor(FAR_STA, 1, 100)
+        expected[further.cookie] = (further, INVALID)
+        wait = await offer(env, watch, further, HELD_CYCLES)
+        rows.append(("further fill descriptor wait", shown(wait)))
+        if wait is None:
+            held = further
+    await release_held(env, watch, egress, held, capacity, rows)
+
+    # EAPOL and data after a fill of their own
+    for kind in MIXED_VALID[1:]:
+        await egress.hold()
+        taken, stuck = await fill(env, watch, MIXED_FILL, capacity, expected)
+        assert stuck is None, f"fill held after {taken} descriptors, the first took {capacity}"
+        held = await valid_after_fill(env, watch, kind, capacity, expected, worst, problems)
+        await release_held(env, watch, egress, held, capacity, rows)
+    for name, value in sorted(worst.items()):
+        if name.endswith("held"):
+            rows.append((f"{name} over", value))
+        else:
+            rows.append((f"longest {name} wait", value))
+
+    # Drain, then every descriptor once with its status
+    await env.ingress_idle()
+    await finish(env)
+    problems += wrong_statuses(env, expected)
+    problems += ownership(env)
+    rows.append(("records checked", len(expected)))
+    env.report("admission with invalid and dropped records waiting", rows)
+    assert not problems, "; ".join(problems)
+
+
+def counter_events(env, sta, ac):
+    """Handshake cycles of the admitted and of the dropped descriptors of a station and AC."""
+    admitted, dropped = [], []
+    for frame in env.model.frames.values():
+        if frame.desc.sta != sta or TID_TO_AC[frame.desc.tid] != ac or \
+                frame.state != RETURNED or frame.status == INVALID:
+            continue
+        (dropped if frame.status == DROPPED else admitted).append(frame.cycle)
+    return admitted, dropped
+
+
+def counter_range(events, snapshot, clear):
+    """Lowest and highest count a snapshot may show, after the last clear if any."""
+    low = sum(1 for cycle in events if cycle + COUNT_BOUND + APB_SLACK < snapshot and
+              (clear is None or cycle >= clear + APB_SLACK))
+    high = sum(1 for cycle in events if cycle < snapshot + APB_SLACK and
+               (clear is None or cycle + COUNT_BOUND + APB_SLACK >= clear))
+    return low, high
+
+
+async def counter_command(env, ops, sta, ac, command):
+    await env.write(regs.CNT_CMD, sta | ac << 10 | command)
+    await env.cycles(1)
+    cycle = last_access(env, regs.CNT_CMD)
+    values = None
+    if command == regs.CNT_SNAPSHOT:
+        values = (await env.read(regs.CNT_ENQ_LO), await env.read(regs.CNT_DROP_LO))
+    ops.append((sta, ac, command, cycle, values))
+
+
+def check_counter_ops(env, ops):
+    """Every snapshot against the events around it and the last clear of its counters.
+
+    Gives the problems and the number of counts an increment or clear raced.
+    """
+    problems, clears, events, raced = [], {}, {}, 0
+    for sta, ac, command, cycle, values in ops:
+        if command == regs.CNT_CLEAR:
+            clears[(sta, ac)] = cycle
+            continue
+        if (sta, ac) not in events:
+            events[(sta, ac)] = counter_events(env, sta, ac)
+        for name, times, value in zip(("enqueued", "dropped"), events[(sta, ac)], values):
+            low, high = counter_range(times, cycle, clears.get((sta, ac)))
+            raced += low < high
+            if not low <= value <= high:
+                problems.append(f"{name} counter of station {sta} AC {ac} {value} at cycle"
+                                f" {cycle}, expected {low} to {high}")
+    return problems, raced
+
+
+@spec_test("egress_counters")
+async def egress_counters(dut):
+    """Counters follow admission, not the records, while the egress port is held.
+
+    Rounds of management, BE data, EAPOL, dropped BK data and invalid
+    descriptors are sent with the port held, and snapshots and clears of
+    the counters of their stations are issued without a pause, racing the
+    increments, until every descriptor has been taken after the release.
+    Each snapshot must hold every event more than 32 cycles before it (two
+    more for the APB access) and after the last clear, and none that came
+    after it. An event within 32 cycles of a clear may land on either side
+    (section 10.5). A quiet snapshot then fixes the cleared counters, more
+    descriptors follow, and after the drain the counters must be exact:
+    the model's count where no clear raced, the quiet value plus the later
+    admissions where one did. Invalid descriptors count nowhere.
+    """
+    env = await start(dut, watchdog_cycles=300000)
+    egress = EgressHold(env)
+    await mixed_setup(env)
+    rows, problems, ops = [], [], []
+
+    # Counter commands against admissions at a held egress port
+    await egress.hold()
+    for _ in range(COUNTER_ROUNDS):
+        for sta, tid, cls in COUNTER_ROUND:
+            env.send(sta, tid, 100, cls)
+    sent = COUNTER_ROUNDS * len(COUNTER_ROUND)
+    start_cycle = env.cycle
+    index = 0
+    while env.cycle - start_cycle < COUNTER_HOLD:
+        await counter_command(env, ops, *COUNTER_OPS[index % len(COUNTER_OPS)])
+        index += 1
+    during_hold = len(env.model.frames)
+    rows.append(("descriptors taken with the egress port held", f"{during_hold} of {sent}"))
+    released = await egress.release()
+    while len(env.model.frames) < sent:
+        await counter_command(env, ops, *COUNTER_OPS[index % len(COUNTER_OPS)])
+        index += 1
+    await env.ingress_idle()
+    await env.cycles(2 * COUNT_BOUND)
+    rows.append(("counter commands", len(ops)))
+
+    # Quiet snapshot of the cleared counters, then later admissions
+    quiet = await env.snapshot(HOLD_STA, BE)
+    quiet_cycle = last_access(env, regs.CNT_CMD)
+    ops.append((HOLD_STA, BE, regs.CNT_SNAPSHOT, quiet_cycle, tuple(quiet[:2])))
+    rows.append(("station 10 BE after the last clear (enqueued, dropped)", quiet[:2]))
+    later = [env.send(HOLD_STA, 0, 100, cls) for cls in (DATA, MGMT) * (COUNTER_POST // 2)]
+    for _ in range(COUNTER_POST):
+        env.send(EAPOL_STA, 0, 100, EAPOL)
+        env.send(DROP_STA, 1, 100)
+        env.send(DISABLED_STA, 0, 100)
+    await env.ingress_idle()
+
+    # Drain, then every counter exactly
+    await env.start_radios(acs=(BK, BE, VI, VO), txop=(TXOP_FULL, TXOP_FULL), loss=0.0,
+                           ssn_shift=0.0)
+    await env.drain(limit=100000)
+    found, raced = check_counter_ops(env, ops)
+    problems += found
+    rows.append(("snapshot counts with a race open", raced))
+    held_drops = max((values[1] for sta, ac, command, cycle, values in ops
+                      if (sta, ac) == (DROP_STA, BK) and values and cycle < released), default=0)
+    rows.append(("dropped count of station 12 seen with the port held", held_drops))
+    airtime = env.model.counter_expected(HOLD_STA, BE)[2]
+    admitted_later = sum(1 for desc in later if status(env, desc) not in (INVALID, DROPPED))
+    want = [quiet[0] + admitted_later, quiet[1], airtime]
+    seen = await env.snapshot(HOLD_STA, BE)
+    rows.append(("station 10 BE at the end (enqueued, dropped, airtime)", seen))
+    if seen != want:
+        problems.append(f"counters of station {HOLD_STA} AC {BE} {seen} after the drain,"
+                        f" expected {want}")
+    for sta, ac in ((EAPOL_STA, BE), (DROP_STA, BK), (DISABLED_STA, BE), (FAR_STA, BK)):
+        seen = await env.snapshot(sta, ac)
+        want = env.model.counter_expected(sta, ac)
+        rows.append((f"station {sta} AC {ac} at the end", seen))
+        if seen != want:
+            problems.append(f"counters of station {sta} AC {ac} {seen} after the drain,"
+                            f" expected {want}")
+    problems += ownership(env)
+    env.report("counters with the egress port held", rows)
+
+    # The clears of station 10 are not in the model, so its counters start again
+    await env.clear_counters(HOLD_STA, BE)
+    await env.check_quiescent()
+    env.watch.check()
+    assert not problems, "; ".join(problems[:8])
+
+
+async def offer_by_hand(dut, word):
+    dut.ing_tdata.value = word
+    dut.ing_tvalid.value = 1
+    while True:
+        await RisingEdge(dut.clk)
+        if value_of(dut.ing_tready):
+            dut.ing_tvalid.value = 0
+            return
+
+
+@spec_test("egress_reset")
+async def egress_reset(dut):
+    """A reset with records waiting at a held egress port discards them all.
+
+    Mixed descriptors fill the held egress side, then i_rst_n is pulled low
+    with the port still held. A management descriptor to station 10 is
+    offered from the first cycle with i_rst_n high. The ingress must not take
+    it before the sweep ends, within 12,288 cycles (section 12), and it must
+    come back INVALID, because the reset disabled every station entry. When
+    the port is released no record of a descriptor from before the reset
+    may leave, and every descriptor sent after it comes back exactly once.
+    When after the sweep the descriptor is taken is not fixed, so only the
+    bound of the sweep is checked.
+    """
+    env = await start(dut, watchdog_cycles=200000)
+    watch = IngressWatch(env)
+    egress = EgressHold(env)
+    await mixed_setup(env)
+    rows, problems = [], []
+
+    # Records waiting when the reset comes
+    await egress.hold()
+    for _ in range(RESET_ROUNDS):
+        for sta, tid, cls in COUNTER_ROUND:
+            env.send(sta, tid, 100, cls)
+    await env.cycles(RESET_HOLD)
+    rows.append(("descriptors taken before the reset", len(env.model.frames)))
+    rows.append(("records out before the reset", len(env.egress_cycles)))
+    await env.reset(release=False)
+
+    # Descriptor from the first cycle after the reset, driven by hand because the
+    # source only takes over at the following edge
+    await env.release(wait_init=False)
+    first = env.descriptor(HOLD_STA, 0, 100, MGMT)
+    cocotb.start_soon(offer_by_hand(env.dut, first.word()))
+    records_before = len(env.egress_cycles)
+    await env.wait_init()
+    await wait_for(env, lambda: first.cookie in watch.taken, 200, "descriptor after the reset")
+    taken_at = watch.taken[first.cookie] - watch.offered[first.cookie]
+    rows.append(("descriptor taken, cycles after its offer", taken_at))
+    rows.append(("reset sweep, cycles to INIT_DONE seen", env.init_cycles))
+    if taken_at > INIT_CYCLES + TAKE_CYCLES:
+        problems.append(f"descriptor after the reset taken {taken_at} cycles after its offer,"
+                        f" the sweep ends within {INIT_CYCLES}")
+
+    # Descriptors after the reset, with the egress port still held
+    expected = {first.cookie: (first, INVALID)}
+    await env.enable(True)
+    await env.configure_station(HOLD_STA, station(max_mpdus=64))
+    await env.set_rates(HOLD_STA, RATE_TOP)
+    for cls, want in ((DATA, OK), (MGMT, OK), (CLASS_RSVD, INVALID)):
+        desc = env.send(HOLD_STA, 0, 100, cls)
+        expected[desc.cookie] = (desc, want)
+    desc = env.send(DISABLED_STA, 0, 100)
+    expected[desc.cookie] = (desc, INVALID)
+    await env.ingress_idle()
+    await egress.release()
+
+    # Drain, then only the descriptors after the reset, each once
+    await finish(env)
+    problems += wrong_statuses(env, expected)
+    problems += ownership(env, records_before)
+    rows.append(("records after the reset", len(env.egress_cycles) - records_before))
+    env.report("reset with the egress port held", rows)
     assert not problems, "; ".join(problems)
