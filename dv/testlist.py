@@ -231,6 +231,28 @@ TESTS += [
 ]
 
 # ============================================================================
+# Candidate takes against requests and events in the same cycles
+# ============================================================================
+
+# Failure messages of the take race checks that known issues waive
+RACE_ISSUES = {
+    ("single", seed): dict(
+        known_issue="a lane that loses a multi-link station-TID to another radio's request in "
+                    "the same cycle answers NO_STATION instead of waiting, and does so even "
+                    "while the station's other TID of the AC stays servable on its ring",
+        known_failure=r"^\d+ NO_STATION findings while a station-TID was servable on the ring")
+    for seed in (1, 2, 3)
+}
+
+TESTS += [
+    top_test(f"top_take_race_{group}_seed{seed}", "test_top_take_race",
+             seed=190 + 10 * index + seed, timeout=900, plusargs=(f"+race={group}",),
+             **RACE_ISSUES.get((group, seed), {}))
+    for index, group in enumerate(("radios", "single", "queue", "commit", "completion"))
+    for seed in (1, 2, 3)
+]
+
+# ============================================================================
 # Settle bound while many head frames become withheld
 # ============================================================================
 
