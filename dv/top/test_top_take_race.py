@@ -468,23 +468,29 @@ async def take_race_queue(dut):
     """Frames enqueued for a shared station, and its last frame leaving, around a take.
 
     The shared stations hold one or two frames per queue, so that a batch
-    takes the last frame of its queue. Two radios request 0 to 3 cycles
-    apart, and one to three frames of one shared station are enqueued from 6
-    cycles before the first request to 6 cycles after it. Whether a frame
-    enqueued during the build joins the batch is left free, new frames must
-    follow older ones and retries, and a station left without backlog loses
-    its positive deficit (the ledger checks both readings while the
-    evaluation time is not fixed).
+    takes the last frame of its queue. One radio of the station, or two
+    requesting 0 to 3 cycles apart, ask while one to three frames of the
+    station are enqueued from 6 cycles before the first request to 6 cycles
+    after it. Whether a frame enqueued during the build joins the batch is
+    left free, new frames must follow older ones and retries, and a station
+    left without backlog loses its positive deficit (the ledger checks both
+    readings while the evaluation time is not fixed). Two radios and an
+    enqueue can fail two opens, so the first MPDU is judged in rounds of
+    one radio only.
     """
     env, race = await start_race(dut, "take_race_queue", [
         "shared stations kept at one or two frames per queue, others at six",
-        f"{QUEUE_ROUNDS} rounds of two radios, an enqueue from -6 to +6 cycles"])
+        f"{QUEUE_ROUNDS} rounds of one or two radios of the station, an enqueue from -6 to"
+        " +6 cycles"])
     for index in range(QUEUE_ROUNDS):
         levels = {(sta, tid): env.rng.randint(1, 2) for sta in SHARED
                   for tid in STATIONS[sta][1]}
-        radios = env.rng.choice(RADIO_SETS[:3])
-        plan = [(radio, env.rng.randint(0, 3)) for radio in radios]
         sta = env.rng.choice(SHARED)
+        radios = env.rng.choice([(radio,) for radio in radios_of(sta)] + [
+            radios for radios in RADIO_SETS[:3]
+            if all(radio in radios_of(sta) for radio in radios)])
+        plan = [(radio, env.rng.randint(0, 3) if position else 0)
+                for position, radio in enumerate(radios)]
         tid = env.rng.choice(STATIONS[sta][1])
         offset = list(QUEUE_OFFSETS)[index % len(QUEUE_OFFSETS)]
         events = [(offset, enqueue_event(env, sta, tid, env.rng.randint(1, 3)), sta)]
@@ -501,7 +507,7 @@ async def take_race_queue(dut):
 # ============================================================================
 
 COMMIT_ROUNDS  = 60
-COMMIT_OFFSETS = range(-24, 9, 2)
+COMMIT_OFFSETS = range(-24, 9)
 COMMIT_KINDS   = ("sleep", "mask", "disable")
 
 

@@ -240,6 +240,17 @@ pattern.
   station is rarely servable on ring (1, BE) when radio 1 asks. Which
   servable station a radio gets is the scheduler's choice (section 7.4), and
   the count moves with the timing of completions.
+- A lane that loses a station-TID to another radio's request in the same cycle
+  answers `NO_STATION` when the station was the only one servable on its ring,
+  although section 7.4 of `doc/interface.rst` allows `NO_STATION` only when
+  the ring had no linked station and no presented candidate at the request,
+  and section 11 has the lane wait. It does so even when the station's other
+  TID of the AC stayed servable on that ring, and also when the other radio's
+  request came a cycle earlier and opened the other TID. Each radio had been
+  answered `NO_STATION` with the station asleep before it was woken, so no
+  lane's previous batch held it (`top_take_race_single_*`, every seed). With a
+  second station linked on each ring the loser takes it, and no such answer
+  was seen (`top_take_race_radios_*`).
 - A TWT commit that ends the current period of a linked station takes effect
   within the settle bound, not 16 cycles after the commit
   (`doc/interface.rst`, section 8.1), because the builder's recheck holds only
