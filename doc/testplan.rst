@@ -670,3 +670,42 @@ bound after the last beat, or after the station became servable, fails the
 test. The settings and their reasons are written in the test module, one
 load per entry: ``top_close_hold_light``, ``top_close_hold_heavy`` (1,024
 stations each) and ``top_close_hold_sta64``.
+
+13. Takes that meet other events
+================================
+
+``dv/top/test_top_take_race.py`` places candidate takes in the same cycle as
+other requests and events, and in the cycles around them. Seven stations
+serve ring BE with 400-byte frames at code 2000 and ``NUM_STA`` 16: stations 1
+and 4 on radios 0 and 1, stations 2 and 3 on all three, and one station of
+its own on each radio. Each round fires its requests and events at set
+offsets from lists that have settled, that is more than the settle bound,
+the close bound and the completion slack of the model after the last
+completion. The model checks every batch, the deficit ledger runs strict,
+and each test drains and checks that every descriptor came back once.
+
+A ``NO_STATION`` answer fails the test when a station-TID was servable on the
+ring at the request, leaving out station-TIDs taken by another radio in an
+earlier cycle, stations whose commit had landed and the station of the
+lane's previous batch. The first MPDU is held to 40 cycles only when the
+ring had two settled stations and at most one open can fail, counting each
+other radio that asks within 40 cycles and each event within the settle
+bound. Both figures are checked last.
+
+The groups of the test list are listed below, with seeds 1 to 3 each.
+
+==============================  ==================================================================
+Entry                           Stimulus
+==============================  ==================================================================
+``top_take_race_radios``        Every combination of two and three radios with offsets of 0 to 3
+                                cycles, in random order
+``top_take_race_single``        One shared station awake at a time, so it is alone on its rings,
+                                with each radio first answered ``NO_STATION`` while it sleeps.
+                                Known issue, see the README
+``top_take_race_queue``         One to three frames of a shared station enqueued from -6 to +6
+                                cycles, the shared queues kept at one or two frames so that a
+                                batch takes the last frame
+``top_take_race_commit``        Sleep, radio mask and disable commits of a shared station ending
+                                from -24 to +8 cycles, restored after the round
+``top_take_race_completion``    The previous round's batches completed from -8 to +8 cycles
+==============================  ==================================================================
