@@ -275,6 +275,7 @@ class Queue:
         self.busy_until = -FOREVER
         self.last_batch = None
         self.bar_deferred = False
+        self.bar_radio = None    # radio the deferred request waits for
         self.bar_owed = []       # completions whose deferred request must still be issued
         self.takes = []          # (request, header, last beat cycle, radio) of every batch
 
@@ -1363,12 +1364,21 @@ class Model:
         # window start, on the radio of the queue's last batch.
         waiting = sum(1 for pending in (self.bars_expected, self.bars_optional)
                       for other in pending if other[0] == batch.radio)
+        # A request owed while the queue's request may still wait on another
+        # radio may be merged into that one and leave there instead
+        elsewhere = queue.bar_deferred and queue.bar_radio != batch.radio
         if queue.bar_deferred:
-            self.bars_optional.append((batch.radio, batch.sta, batch.tid, queue.window_start()))
+            self.bars_optional.append((queue.bar_radio, batch.sta, batch.tid,
+                                       queue.window_start()))
         if limited:
             entry = (batch.radio, batch.sta, batch.tid, queue.window_start())
-            if waiting >= 2:
+            if elsewhere:
+                if certain and not unsure:
+                    queue.bar_owed.append(batch)
+                self.bars_optional.append(entry)
+            elif waiting >= 2:
                 queue.bar_deferred = True
+                queue.bar_radio = batch.radio
                 if certain and not unsure:
                     queue.bar_owed.append(batch)
                 self.bars_optional.append(entry)
@@ -1468,15 +1478,20 @@ class Model:
         entry = (radio, request.sta, request.tid, request.ssn)
         self.bars_seen.append(entry + (cycle,))
         queue = self.queues.get((request.sta, request.tid))
+
+        # A request expected with its window start left ahead of the queue's
+        # deferred one, which is only ever optional, so it settles nothing
+        if entry in self.bars_expected:
+            self.bars_expected.remove(entry)
+            return
         deferred = queue is not None and queue.bar_deferred
         if deferred:
             queue.bar_deferred = False
         if queue is not None:
             queue.bar_owed = []
-        for pending in (self.bars_expected, self.bars_optional):
-            if entry in pending:
-                pending.remove(entry)
-                return
+        if entry in self.bars_optional:
+            self.bars_optional.remove(entry)
+            return
 
         # Otherwise it follows a lifetime release, at most one per released frame
         where = (f"BlockAckReq on radio {radio}: station {request.sta} TID {request.tid}"
@@ -1484,7 +1499,7 @@ class Model:
         if queue is None:
             self.fail(f"unexpected {where}, the queue never held a frame")
             return
-        if deferred and radio == queue.last_radio:
+        if deferred and radio in (queue.last_radio, queue.bar_radio):
             return
         candidates = queue.expired_count + sum(
             1 for frame in self.frames_of(queue.key)
