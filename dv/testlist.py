@@ -349,6 +349,23 @@ TESTS += [
 
 
 # ============================================================================
+# Batch opens against a completion of the same queue
+# ============================================================================
+
+TESTS += [
+    top_test(f"top_open_race_{group}", "test_top_open_race", seed=140 + index, timeout=600,
+             plusargs=(f"+race={group}",))
+    for index, group in enumerate(("mask3", "mask7", "retry_limit", "enqueue", "held",
+                                   "lifetime"))
+]
+TESTS += [
+    top_test(f"top_open_race_random_seed{index}", "test_top_open_race", seed=150 + index,
+             timeout=600, plusargs=("+race=random",))
+    for index in range(1, 7)
+]
+
+
+# ============================================================================
 # Aoudad-RX
 # ============================================================================
 
