@@ -192,6 +192,7 @@ class Race:
         self.lag = {}
         self.first = Counter()
         self.served = Counter()
+        self.same_queue = Counter()
         self.empty = Counter()
         self.kinds = Counter()
 
@@ -205,17 +206,18 @@ class Race:
         return set(self.env.rng.sample(sns, count))
 
     async def run(self, a, b, offset, kind, enqueue=0, hold_egress=0, hold_bar=0,
-                  must_serve=True):
+                  must_serve=True, tids=(TID,)):
         env = self.env
         first_radio, second_radio = env.radios[a], env.radios[b]
 
         # Batch in flight on radio A
-        top_up(env, STATION, TID, BACKLOG)
+        for tid in tids:
+            top_up(env, STATION, tid, BACKLOG)
         _, _, batch = await first_radio.request_batch(BE, TXOP, gap=4)
         if batch is None:
             if must_serve:
                 raise AssertionError(f"radio {a} got no batch of station {STATION} with"
-                                     f" {len(env.model.queue(STATION, TID).fresh)} frames queued")
+                                     f" station {STATION} backlogged")
             return
         if batch.sta != STATION:
             raise AssertionError(f"radio {a} served station {batch.sta}, the only one is"
@@ -241,7 +243,7 @@ class Race:
         async def enqueue_around():
             for _ in range(enqueue):
                 await env.cycles(env.rng.randint(0, 4))
-                env.send(STATION, TID, env.rng.randint(*LENGTH))
+                env.send(STATION, batch.tid, env.rng.randint(*LENGTH))
 
         request_task = cocotb.start_soon(request())
         if enqueue:
@@ -264,7 +266,7 @@ class Race:
         self.kinds[kind] += 1
 
         if second is None:
-            if must_serve and env.model.queue(STATION, TID).backlogged():
+            if must_serve and env.model.queue(STATION, batch.tid).backlogged():
                 raise AssertionError(f"radio {b} got no batch within the settle bound of the"
                                      f" completion accepted at {accepted[0]}, station"
                                      f" {STATION} backlogged")
@@ -274,6 +276,8 @@ class Race:
             raise AssertionError(f"radio {b} served station {second.sta}, the only one is"
                                  f" {STATION}")
         self.served[request_cycle - accepted[0]] += 1
+        if second.tid == batch.tid:
+            self.same_queue[request_cycle - accepted[0]] += 1
 
         # Close the second batch with a random result
         second_radio.complete(second, lost=self.lost_for(
@@ -287,6 +291,7 @@ class Race:
         self.env.report(name, [
             ("first request offsets", dict(sorted(self.first.items()))),
             ("served request offsets", dict(sorted(self.served.items()))),
+            ("same queue offsets", dict(sorted(self.same_queue.items()))),
             ("completion kinds", dict(self.kinds)),
             ("races with no batch", dict(self.empty)),
             ("batches checked", self.checker.batches),
@@ -296,7 +301,8 @@ class Race:
 
 
 async def sweep(dut, mask, kinds=KINDS, rounds=2, retry=7, lifetime=0, tick_div=None,
-                enqueue=0, hold_egress=0, hold_bar=0, pause=0, watchdog=3_000_000):
+                enqueue=0, hold_egress=0, hold_bar=0, pause=0, tids=(TID,),
+                watchdog=3_000_000):
     env = await start_env(dut, watchdog)
     checker = OpenChecker(env)
     await setup(env, [STATION], [mask], retry=retry, lifetime=lifetime, tick_div=tick_div)
@@ -310,7 +316,8 @@ async def sweep(dut, mask, kinds=KINDS, rounds=2, retry=7, lifetime=0, tick_div=
         a, b = env.rng.sample(radios, 2)
         await race.run(a, b, offset, kind, enqueue=enqueue,
                        hold_egress=env.rng.choice((0, hold_egress)),
-                       hold_bar=env.rng.choice((0, hold_bar)), must_serve=must_serve)
+                       hold_bar=env.rng.choice((0, hold_bar)), must_serve=must_serve,
+                       tids=tids)
 
     # The late band places the first request of B around the cycle its lane can
     # first be given the station again, which the polling of the early band
@@ -355,6 +362,17 @@ async def open_race_mask3(dut):
 async def open_race_mask7(dut):
     """The same sweep with three radios in the mask, A and B drawn at random."""
     await sweep(dut, 0b111)
+
+
+@race_test("two_tids")
+async def open_race_two_tids(dut):
+    """Both TIDs of the AC backlogged, so the station stays servable on B's ring while
+    one of its queues is in flight, and B's lane is given it during the race.
+
+    Left free: which TID each candidate carries, and whether B's lane gets the
+    queue just completed or the other one.
+    """
+    await sweep(dut, 0b111, tids=(0, 3), retry=3, enqueue=1)
 
 
 @race_test("retry_limit")
