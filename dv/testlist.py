@@ -356,7 +356,7 @@ TESTS += [
     top_test(f"top_open_race_{group}", "test_top_open_race", seed=140 + index, timeout=600,
              plusargs=(f"+race={group}",))
     for index, group in enumerate(("mask3", "mask7", "retry_limit", "enqueue", "held",
-                                   "lifetime", "two_tids"))
+                                   "lifetime", "two_tids", "rival"))
 ]
 TESTS += [
     top_test(f"top_open_race_random_seed{index}", "test_top_open_race", seed=150 + index,

@@ -193,6 +193,7 @@ class Race:
         self.first = Counter()
         self.served = Counter()
         self.same_queue = Counter()
+        self.rival_served = 0
         self.empty = Counter()
         self.kinds = Counter()
 
@@ -206,13 +207,13 @@ class Race:
         return set(self.env.rng.sample(sns, count))
 
     async def run(self, a, b, offset, kind, enqueue=0, hold_egress=0, hold_bar=0,
-                  must_serve=True, tids=(TID,)):
+                  must_serve=True, tids=(TID,), rival=False):
         env = self.env
         first_radio, second_radio = env.radios[a], env.radios[b]
 
         # Batch in flight on radio A
         for tid in tids:
-            top_up(env, STATION, tid, BACKLOG)
+            top_up(env, STATION, tid, 2 * BACKLOG if rival else BACKLOG)
         _, _, batch = await first_radio.request_batch(BE, TXOP, gap=4)
         if batch is None:
             if must_serve:
@@ -238,7 +239,18 @@ class Race:
         async def request():
             if lead > 0:
                 await env.cycles(lead)
-            return await second_radio.request_batch(BE, TXOP, gap=1, since=since)
+            result = await second_radio.request_batch(BE, TXOP, gap=1, since=since)
+            if rival and result[2] is not None:
+                second_radio.complete(result[2], lost=self.lost_for("some_lost", result[2]))
+            return result
+
+        # Radio A asks again at once, so both lanes meet at the freed queue
+        async def rival_request():
+            result = await first_radio.request_batch(BE, TXOP, gap=1, since=since)
+            if result[2] is not None:
+                self.rival_served += 1
+                first_radio.complete(result[2], lost=self.lost_for("some_lost", result[2]))
+            return result
 
         async def enqueue_around():
             for _ in range(enqueue):
@@ -257,16 +269,19 @@ class Race:
             hold_for(first_radio.bar, hold_bar)
         sent = env.cycle
         first_radio.complete(batch, lost=lost, beats=beats)
+        rival_task = cocotb.start_soon(rival_request()) if rival else None
         accepted.append(await first_radio.accepted(batch))
         self.lag[words] = accepted[0] - sent
         request_cycle, _, second = await request_task
+        if rival_task is not None:
+            await rival_task
         attempts = second_radio.attempts
         first_request = attempts[0][0] if attempts else request_cycle
         self.first[first_request - accepted[0]] += 1
         self.kinds[kind] += 1
 
         if second is None:
-            if must_serve and env.model.queue(STATION, batch.tid).backlogged():
+            if must_serve and not rival and env.model.queue(STATION, batch.tid).backlogged():
                 raise AssertionError(f"radio {b} got no batch within the settle bound of the"
                                      f" completion accepted at {accepted[0]}, station"
                                      f" {STATION} backlogged")
@@ -280,8 +295,9 @@ class Race:
             self.same_queue[request_cycle - accepted[0]] += 1
 
         # Close the second batch with a random result
-        second_radio.complete(second, lost=self.lost_for(
-            env.rng.choice(("some_lost", "none_lost")), second))
+        if not rival:
+            second_radio.complete(second, lost=self.lost_for(
+                env.rng.choice(("some_lost", "none_lost")), second))
         await second_radio.accepted(second)
 
     def missing(self):
@@ -294,6 +310,7 @@ class Race:
             ("same queue offsets", dict(sorted(self.same_queue.items()))),
             ("completion kinds", dict(self.kinds)),
             ("races with no batch", dict(self.empty)),
+            ("batches of the rival", self.rival_served),
             ("batches checked", self.checker.batches),
             ("retries sent", self.checker.retries_sent),
             ("model", self.env.stats()),
@@ -301,7 +318,7 @@ class Race:
 
 
 async def sweep(dut, mask, kinds=KINDS, rounds=2, retry=7, lifetime=0, tick_div=None,
-                enqueue=0, hold_egress=0, hold_bar=0, pause=0, tids=(TID,),
+                enqueue=0, hold_egress=0, hold_bar=0, pause=0, tids=(TID,), rival=False,
                 watchdog=3_000_000):
     env = await start_env(dut, watchdog)
     checker = OpenChecker(env)
@@ -317,7 +334,7 @@ async def sweep(dut, mask, kinds=KINDS, rounds=2, retry=7, lifetime=0, tick_div=
         await race.run(a, b, offset, kind, enqueue=enqueue,
                        hold_egress=env.rng.choice((0, hold_egress)),
                        hold_bar=env.rng.choice((0, hold_bar)), must_serve=must_serve,
-                       tids=tids)
+                       tids=tids, rival=rival)
 
     # The late band places the first request of B around the cycle its lane can
     # first be given the station again, which the polling of the early band
@@ -373,6 +390,17 @@ async def open_race_two_tids(dut):
     queue just completed or the other one.
     """
     await sweep(dut, 0b111, tids=(0, 3), retry=3, enqueue=1)
+
+
+@race_test("rival")
+async def open_race_rival(dut):
+    """Radio A asks again as soon as it has sent its completion, so the lanes of A and B
+    both wait for the queue, and each batch is completed as soon as it ends.
+
+    Left free: which lane is given the queue first. The other one may answer
+    NO_STATION or wait, and is not judged when it gets nothing.
+    """
+    await sweep(dut, 0b011, retry=3, rival=True, watchdog=6_000_000)
 
 
 @race_test("retry_limit")
