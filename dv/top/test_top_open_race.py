@@ -467,7 +467,8 @@ async def open_race_random(dut):
     """Twelve multi-link stations on three radios with a Bernoulli loss of 10 to 50%, and
     completions returned 0 to 24 cycles after their batch, so that opens of
     another radio meet them. One completion in ten has no bitmap beats, and the
-    egress and BlockAckReq ports stall at random in some seeds.
+    egress and BlockAckReq ports stall at random in some seeds, and in some a
+    lifetime of two time units at one microsecond per cycle expires frames.
 
     Left free: which station each radio is given, and NO_STATION answers within
     the settle bound.
@@ -476,9 +477,12 @@ async def open_race_random(dut):
     checker = OpenChecker(env)
     stations = list(range(1, RANDOM_STATIONS + 1))
     masks = [env.rng.choice((0b011, 0b110, 0b101, 0b111)) for _ in stations]
-    await setup(env, stations, masks, retry=env.rng.randint(2, 7))
+    lifetime = env.rng.choice((0, 2))
+    await setup(env, stations, masks, retry=env.rng.randint(2, 7), lifetime=lifetime,
+                tick_div=1 if lifetime else None)
     loss = env.rng.uniform(0.1, 0.5)
-    env.log.info("loss %.2f, masks %s", loss, [f"{mask:03b}" for mask in masks])
+    env.log.info("loss %.2f, lifetime %d, masks %s", loss, lifetime,
+                 [f"{mask:03b}" for mask in masks])
 
     for radio in env.radios:
         radio.complete = no_bitmap_now_and_then(env, radio.complete)
