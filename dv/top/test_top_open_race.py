@@ -217,8 +217,8 @@ class Race:
         _, _, batch = await first_radio.request_batch(BE, TXOP, gap=4)
         if batch is None:
             if must_serve:
-                raise AssertionError(f"radio {a} got no batch of station {STATION} with"
-                                     f" station {STATION} backlogged")
+                raise AssertionError(f"radio {a} got no batch with station {STATION}"
+                                     f" backlogged")
             return
         if batch.sta != STATION:
             raise AssertionError(f"radio {a} served station {batch.sta}, the only one is"
@@ -282,7 +282,7 @@ class Race:
 
         if second is None:
             if must_serve and not rival and env.model.queue(STATION, batch.tid).backlogged():
-                raise AssertionError(f"radio {b} got no batch within the settle bound of the"
+                raise AssertionError(f"radio {b} got no batch within the linking bound of the"
                                      f" completion accepted at {accepted[0]}, station"
                                      f" {STATION} backlogged")
             self.empty[kind] += 1
