@@ -84,6 +84,10 @@ module aud_atf_ring
   logic      [        1:0]             dead_r;
   logic                                take_r;
   logic      [  STA_W-1:0]             take_sta_r;
+  logic      [  TID_W-1:0]             take_tid_r;
+  entry_t                              take_entry_r;
+  logic                                unlink_r;       // stage 5 of the last cycle
+  logic      [  STA_W-1:0]             unlink_sta_r;
   logic                                load_busy_r;
   logic                                load_req;
   logic                                load_req_r;
@@ -109,6 +113,8 @@ module aud_atf_ring
   logic      [        1:0]             dead_nxt;
   logic                                take_nxt;
   logic      [  STA_W-1:0]             take_sta_nxt;
+  logic      [  TID_W-1:0]             take_tid_nxt;
+  entry_t                              take_entry_nxt;
 
   // RAM ports
   entry_t                              entry_rd;
@@ -171,6 +177,7 @@ module aud_atf_ring
   front_t                              front_new;
 
   logic                                take_pending;
+  logic                                late_take;
   logic                                taken;
   logic                                link;
   logic                                unlink;
@@ -305,7 +312,8 @@ module aud_atf_ring
   // A removal in stage 4 is the only write the registered patches miss. Its
   // entry comes from the front flops, so the sums are formed for both words
   // and the choice is made after the adders.
-  assign remove_hit = remove_valid && remove_sta == i_job.sta;
+  assign remove_hit = (remove_valid && remove_sta == i_job.sta) ||
+      (late_take && take_sta_r == i_job.sta);
 
   always_comb begin
     stored_entry = entry_hit4_r ? entry_fwd4_r : entry_rd;
@@ -421,10 +429,10 @@ module aud_atf_ring
     else if ($signed(sums5_r.sum) < -$signed(bound5_r)) clamped = DEF_W'(-$signed(bound5_r));
     else clamped = DEF_W'(sums5_r.sum);
 
-    // A take in this cycle counts as well, so a presented station is never
-    // moved by the pipeline while a lane claims it.
-    take_pending = (take_r && take_sta_r == sta5_r) ||
-        (i_take_valid && (i_take_slot ? second_r : head_r[cur_r]) == sta5_r);
+    // Only the registered take is seen here. A take in this cycle can meet
+    // its own station, which is then unlinked or refreshed, and the late take
+    // of the next cycle restores it.
+    take_pending = take_r && take_sta_r == sta5_r;
     taken = entry5_r.state == ST_TAKEN || take_pending;
 
     // A close of a taken station applies its delta and then places the
@@ -520,7 +528,10 @@ module aud_atf_ring
   // Lists and front
   // ==========================================================================
 
-  assign remove_take = i_even && take_r;
+  // A station unlinked by stage 5 in the cycle of its take is already out of
+  // every list, so its take only writes the taken state.
+  assign late_take   = i_even && take_r && unlink_r && unlink_sta_r == take_sta_r;
+  assign remove_take = i_even && take_r && !late_take;
   assign remove_dead = i_even && !take_r && i_dead_grant && dead_r != '0;
   assign remove_pos = remove_take ? take_sta_r != head_r[cur_r] : !dead_r[0];
   assign remove_sta = remove_pos ? second_r : head_r[cur_r];
@@ -530,9 +541,9 @@ module aud_atf_ring
   // Writes of a removal, kept apart from the pipeline's own writes so the
   // read patch of stage 4 sees only them
   always_comb begin
-    remove_entry       = front_r[remove_pos].entry;
-    remove_entry.state = remove_take ? ST_TAKEN : ST_OUT;
-    if (remove_take) remove_entry.toggle = front_r[remove_pos].tid == ac_tid(AC_W'(AC), 1'b0);
+    remove_entry       = late_take ? take_entry_r : front_r[remove_pos].entry;
+    remove_entry.state = take_r ? ST_TAKEN : ST_OUT;
+    if (take_r) remove_entry.toggle = take_tid_r == ac_tid(AC_W'(AC), 1'b0);
   end
 
   assign remove_link = remove_valid && remove_pos && count_r[cur_r] != STAN_W'(2);
@@ -562,6 +573,8 @@ module aud_atf_ring
     next_named_nxt  = next_named_r;
     take_nxt     = take_r;
     take_sta_nxt = take_sta_r;
+    take_tid_nxt   = take_tid_r;
+    take_entry_nxt = take_entry_r;
 
     entry_we     = 1'b0;
     entry_waddr  = sta5_r;
@@ -575,8 +588,10 @@ module aud_atf_ring
 
     // Take, applied on the next list-changing cycle
     if (i_take_valid) begin
-      take_nxt     = 1'b1;
-      take_sta_nxt = i_take_slot ? second_r : head_r[cur_r];
+      take_nxt       = 1'b1;
+      take_sta_nxt   = i_take_slot ? second_r : head_r[cur_r];
+      take_tid_nxt   = front_r[i_take_slot].tid;
+      take_entry_nxt = front_r[i_take_slot].entry;
     end
 
     // Position of the job's station in the front
@@ -767,6 +782,11 @@ module aud_atf_ring
         known_nxt     = KNOWN_W'(1);
         loaded_nxt[0] = 1'b0;
       end
+    end else if (late_take) begin
+      entry_we    = 1'b1;
+      entry_waddr = take_sta_r;
+      entry_wdata = remove_entry;
+      take_nxt    = 1'b0;
     end else if (swap) begin
       cur_nxt         = !cur_r;
       known_nxt       = KNOWN_W'(1);
@@ -813,6 +833,7 @@ module aud_atf_ring
       dead_r        <= '0;
       take_r        <= 1'b0;
       take_sta_r    <= '0;
+      unlink_r      <= 1'b0;
       held_r        <= '0;
     end else begin
       cur_r         <= cur_nxt;
@@ -828,7 +849,8 @@ module aud_atf_ring
       dead_r        <= dead_nxt;
       take_r        <= take_nxt;
       take_sta_r    <= take_sta_nxt;
-      if (!valid5_r && remove_take && remove_valid) begin
+      unlink_r      <= valid5_r && unlink;
+      if (!valid5_r && (late_take || (remove_take && remove_valid))) begin
         held_r <= held_r + 1'b1;
       end else if (valid5_r && closing) begin
         held_r <= held_r - 1'b1;
@@ -846,6 +868,9 @@ module aud_atf_ring
     front_r       <= front_nxt;
     next_front_r  <= next_front_nxt;
     next_second_r <= next_second_nxt;
+    take_tid_r    <= take_tid_nxt;
+    take_entry_r  <= take_entry_nxt;
+    unlink_sta_r  <= sta5_r;
   end
 
   // ==========================================================================
@@ -985,6 +1010,10 @@ module aud_atf_ring
   a_take_presented :
   assert property (@(posedge i_clk) !i_rst_n || (!i_take_valid || o_cand_valid[i_take_slot]))
   else $error("aud_atf_ring: take of a candidate not presented");
+
+  a_late_take_out :
+  assert property (@(posedge i_clk) !i_rst_n || (!late_take || member_r[take_sta_r] == 2'b00))
+  else $error("aud_atf_ring: late take of a station still in a list");
 
   a_close_taken :
   assert property (@(posedge i_clk) !i_rst_n || (!(valid5_r && special5_r && kind5_r == JOB_CLOSE) || entry5_r.state == ST_TAKEN))
