@@ -565,6 +565,57 @@ async def take_swap_busy_race(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def take_meets_own_job(dut):
+    """Takes of a presented station at every cycle offset from an event of its
+    own, with the event on either cycle parity, so that some take falls in the
+    cycle of the station's ring update. A busy event unlinks the station
+    there, and the last offset at which it is still presented is that cycle. A
+    backlog on its second TID refreshes its candidate instead. The take must
+    hold in both cases, and the ring must match the model after each close."""
+    bench = Bench(dut, num_sta=16, seed=21)
+    await bench.reset()
+    sta = 5
+    await bench.link_in_turn((sta,), [RING])
+
+    for event in ("busy", "backlog"):
+        for parity in (0, 1):
+            last = None
+            for offset in range(16):
+                if sta not in [cand[0] for cand in bench.presented(*RING)]:
+                    bench.fail(f"cycle {bench.cycle}: station {sta} not presented before the "
+                               f"{event} event, seen {bench.presented(*RING)}")
+                    break
+                if bench.cycle % 2 != parity:
+                    await bench.cycles(1)
+                if event == "busy":
+                    bench.set_busy(sta, 0, 1)
+                else:
+                    bench.qevt(sta, 3, 1)
+                await bench.cycles(offset)
+                slot = next((index for index, cand in enumerate(bench.slots[RING])
+                             if cand is not None and cand[0] == sta), None)
+                if slot is not None:
+                    bench.take(*RING, slot)
+                    last = offset
+                    await bench.cycles(1)
+                    bench.close(*RING, sta, -(500 << AIR_FRAC))
+                if event == "busy":
+                    bench.set_busy(sta, 0, 0)
+                else:
+                    bench.qevt(sta, 3, 0)
+                await bench.step(f"{event} of station {sta} on parity {parity}, take "
+                                 f"{offset} cycles after", [RING])
+                if slot is None:
+                    break
+            dut._log.info(f"{event} on parity {parity}: last take {last} cycles after the event")
+            if event == "busy" and (last is None or last == 15):
+                bench.fail(f"station {sta} still presented 15 cycles after its busy event")
+            if event == "backlog" and last != 15:
+                bench.fail(f"station {sta} withdrawn {last} cycles after its second backlog")
+    bench.check()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def head_expiry(dut):
     """A head withheld while presented leaves within one cycle; a head that has
     really expired is posted, a withheld one is not."""
