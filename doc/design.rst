@@ -552,19 +552,26 @@ The stages of a job are listed below.
 Takes, removals of failed candidates and swaps change a ring only on even
 cycles, so each ring RAM has one writer per cycle. A read misses the writes
 made while its job is in stages 2 to 4. Those are caught by address compare,
-registered for stages 2 and 3 and combinational at stage 4 for removals only,
-where the sums are formed for both the stored and the forwarded word. Two
-jobs of the same station never overlap. A take records the station by number
-and is applied on the next even cycle. A take that has arrived or is pending
-counts as taken at stage 5. On its own ring a close adds its delta and
-places the station in the same job, and the other rings evaluate the station
-as for any event. The placement sums are formed from the deficit plus the
-delta, and a sum below the negative bound selects the sums of the bound. A
-close is held while a take is pending on its ring. When it leaves the ring's
-last taken station out of an empty current list, the lists swap in the same
-step, and with no other job waiting the next list's head is presented within
-12 cycles of the close handshake (8 measured in the unit test
-``close_releases_swap``).
+registered for stages 2 and 3 and combinational at stage 4 for removals and
+late takes only, where the sums are formed for both the stored and the
+forwarded word. Two jobs of the same station never overlap. A take records the
+station by number, with the TID and entry of its candidate, and is applied on
+the next even cycle. Stage 5 sees only the recorded take, which counts as taken
+until it is applied, so the take ports of ``aud_atf`` reach only the take
+record and the withdrawal on the other radios before a flop. A take can
+therefore meet its own station in stage 5, which then unlinks the station or
+refreshes its candidate in the same cycle. A station unlinked that way is out
+of every list, and its take is applied as a late take, which writes the
+recorded entry in the taken state and leaves the lists alone. A refreshed
+station is removed from the front as usual, with the recorded TID. On its own
+ring a close adds its delta and places the station in the same job, and the
+other rings evaluate the station as for any event. The placement sums are
+formed from the deficit plus the delta, and a sum below the negative bound
+selects the sums of the bound. A close is held while a take is pending on its
+ring. When it leaves the ring's last taken station out of an empty current
+list, the lists swap in the same step, and with no other job waiting the next
+list's head is presented within 12 cycles of the close handshake (8 measured in
+the unit test ``close_releases_swap``).
 
 The TWT sweep (``aud_atf_cfg``) visits one station per cycle, so a pass takes
 max(``NUM_STA``, 8) cycles plus one per commit. A start k intervals behind
