@@ -267,9 +267,8 @@ class Env:
         self.model.ac_commit(ac, cfg, cycle, refused)
         return cfg
 
-    async def configure_station(self, sta, cfg=None, **values):
-        """Stage and commit one station entry; the expected refusal comes from the model."""
-        cfg = cfg or StationConfig(**{**self.model.station(sta).now.__dict__, **values})
+    async def stage_station(self, cfg):
+        """Write the staging registers of a station entry that differ from those staged."""
         words = {
             regs.STA_CFG:       regs.sta_cfg_word(cfg),
             regs.STA_BYTES:     cfg.max_bytes,
@@ -283,6 +282,11 @@ class Env:
             if self.staged.get(address) != value:
                 await self.write(address, value)
                 self.staged[address] = value
+
+    async def configure_station(self, sta, cfg=None, **values):
+        """Stage and commit one station entry; the expected refusal comes from the model."""
+        cfg = cfg or StationConfig(**{**self.model.station(sta).now.__dict__, **values})
+        await self.stage_station(cfg)
         deleting = sta in self.model.deletes and self.model.deletes[sta][1] is None
         refused = sta_refusal(sta, cfg, self.model.num_sta.now, deleting) is not None
         cycle = await self.write(regs.STA_CMD, sta | regs.STA_COMMIT, error=refused)

@@ -331,23 +331,6 @@ def enqueue_event(env, sta, tid, count):
     return event
 
 
-async def stage_station(env, cfg):
-    """Write the staging registers of a station entry, without the commit."""
-    words = {
-        regs.STA_CFG:       regs.sta_cfg_word(cfg),
-        regs.STA_BYTES:     cfg.max_bytes,
-        regs.STA_MPDUS:     cfg.max_mpdus,
-        regs.STA_WIN:       regs.win_word(cfg),
-        regs.STA_TWT_START: cfg.twt_start,
-        regs.STA_TWT_DUR:   cfg.twt_duration,
-        regs.STA_TWT_INT:   cfg.twt_interval,
-    }
-    for address, value in words.items():
-        if env.staged.get(address) != value:
-            await env.write(address, value)
-            env.staged[address] = value
-
-
 def commit_event(env, sta, cfg):
     async def event():
         cycle = await env.write(regs.STA_CMD, sta | regs.STA_COMMIT)
@@ -539,7 +522,7 @@ async def take_race_commit(dut):
             cfg = replace(base, enable=False)
         else:
             cfg = replace(base, radios=base.radios & ~(1 << radios[0]))
-        await stage_station(env, cfg)
+        await env.stage_station(cfg)
         offset = list(COMMIT_OFFSETS)[index % len(COMMIT_OFFSETS)]
         plan = [(radio, env.rng.randint(0, 3) if position else 0)
                 for position, radio in enumerate(radios)]
