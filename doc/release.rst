@@ -58,8 +58,13 @@ room, so a valid lossless descriptor waits behind egress backpressure
 (``ing_release_held``, ``top_spec_egress_hold``). A mend that counted the
 room of each queue only for the descriptors that may use it was made and
 taken back, because ``top_spec_counter_race`` then found an admission
-missing from its counter and ``top_spec_bounds`` failed, and the wait is a
-known issue. The same reading found aging sweep opens with nothing to mark
+missing from its counter and ``top_spec_bounds`` failed. A second mend judged
+validity at the handshake, with the station commit of that cycle applied, and
+gave the release queue 13 entries. It passed those tests, the new cases
+``top_spec_egress_admit`` and ``ing_release_full`` and soak seeds 1, 3 and 4,
+but soak seed 2 ran past its drain bound of 400,000 cycles with 3,040
+descriptors still held, as it had on the RTL of the first mend (below), so it
+was taken back too and the wait is a known issue. The same reading found aging sweep opens with nothing to mark
 in rare races, which are listed as known issues, and showed that a wait
 listed before in ``aud_buf_free`` cannot happen.
 
@@ -73,10 +78,24 @@ RTL without the admission mend seed 3 then failed with ``TXOP_SHORT`` for a
 queue the reference model held empty, whose cause was not found in time,
 so the flag was taken back and the slow drain is a known issue.
 
-The reader open of a batch was moved a cycle after the window open
-handshake, so that the window grant of ``aud_bat`` would not reach the
-arbiter of ``aud_buf`` through ``aud_agg`` in the same cycle. It was taken
-back, because ``top_target_fairness`` then measured 3.26% against its 3%.
+The candidate take of a lane no longer reaches the placement logic of the
+scheduler's rings in the same cycle. Stage 5 of a ring sees only the recorded
+take, and a take that meets its own station in stage 5 is applied a cycle
+later as a late take (``doc/design.rst``, section 5.2, unit test
+``take_meets_own_job``). The take ports of ``aud_atf`` now reach only the take
+record and the withdrawal on the other radios before a flop.
+``top_target_fairness`` measures 2.99% as before (2.29% over whole rounds).
+
+The reader open of a batch still waits for the window grant of ``aud_bat`` in
+the same cycle, so that path crosses four unit layouts. Two mends were made
+and taken back. Moving the reader open a cycle after the window open handshake
+moved ``top_target_fairness`` to 3.26%. Presenting it together with the window
+open, with ``aud_bat`` failing an open whose queue saw a busy clear while it
+waited, moved the figure to 3.35% (1.55% over whole rounds, against 2.29%),
+and ``top_sched_rv02`` failed with a message that its known-issue pattern does
+not match. No open was failed by the new rule in ``top_target_fairness``, so
+the earlier reader open alone moved the figure, which follows the timing of
+round ends against the window of 4,000 batches.
 
 The layout flow changed as follows. The router's wiring check is in the
 layout report again. The unit port delays come from the timing of the
