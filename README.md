@@ -387,10 +387,14 @@ pattern.
   INVALID records waiting, a valid management descriptor with every block free
   was held for the whole 200-cycle hold (`ing_release_held`, `make test`).
   `top_spec_egress_hold` fails on the same wait (the management descriptor
-  held while the egress port is, `make test`). A mend
-  that counted each queue's room only for the descriptors that may use it
-  passed both but lost one counter increment in `top_spec_counter_race` and
-  failed `top_spec_bounds`, so it was taken back.
+  held while the egress port is, `make test`), and so does
+  `top_spec_egress_admit` (management and EAPOL descriptors held once 10
+  `INVALID` and `DROPPED` records wait). A mend that counted each queue's
+  room only for the descriptors that may use it passed both but lost one
+  counter increment in `top_spec_counter_race` and failed `top_spec_bounds`.
+  A second one, with validity judged at the handshake and a release queue of
+  13 entries, passed every test, but `make soak` seed 2 then ran past its
+  400,000-cycle drain with 3,040 descriptors held, so both were taken back.
 
 ## Aoudad-RX
 
