@@ -393,7 +393,7 @@ pattern.
   room only for the descriptors that may use it passed both but lost one
   counter increment in `top_spec_counter_race` and failed `top_spec_bounds`.
   A second one, with validity judged at the handshake and a release queue of
-  13 entries, passed every test, but `make soak` seed 2 then ran past its
+  13 entries, passed the tests run on it, but `make soak` seed 2 ran past its
   400,000-cycle drain with 3,040 descriptors held, so both were taken back.
 
 ## Aoudad-RX
