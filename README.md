@@ -282,9 +282,9 @@ pattern.
   that opens it (`doc/interface.rst`, section 5.3 counts each frame read).
   Queues in which runs of overdue data frames lie between management frames
   need a visit per run and are read whole at each. On an RTL with the
-  admission mend that was taken back, `make soak` seed 2 ran past its
+  first admission mend that was taken back, `make soak` seed 2 ran past its
   400,000-cycle drain that way, with 3,040 frames in 20 queues and no queue
-  stuck. A queue-state flag that stops a visit at the first new frame it
+  stuck, and the second one ended the same seed with the same count held. A queue-state flag that stops a visit at the first new frame it
   does not release passed that seed, but seed 3 then failed with
   `TXOP_SHORT` for a queue the reference model held empty, so it was taken
   back too.
