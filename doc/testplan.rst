@@ -491,6 +491,25 @@ Entry                          Sections        Rules and expected values
                                                specification gives none. Every record comes
                                                back once with its expected status, and the
                                                lossless frames are sent on request
+``top_spec_egress_admit``      4.1, 4.3        With ``i_egr_tready`` low, ``INVALID`` and
+                                               ``DROPPED`` fill records alternate with
+                                               management, EAPOL and admitted data
+                                               descriptors at ``F`` far above 0. Each
+                                               management and EAPOL descriptor is taken
+                                               within 2 cycles. The wait of admitted data is
+                                               reported and not judged. Known issue, see the
+                                               README
+``top_spec_egress_counters``   4.3, 10.5       Counter snapshots and clears race the
+                                               increments of descriptors taken while the port
+                                               is held. Each snapshot holds every event more
+                                               than 32 cycles before it, and after the drain
+                                               every counter is exact
+``top_spec_egress_reset``      4.3, 12         A reset with records waiting at the held port.
+                                               A management descriptor offered from the first
+                                               cycle after it is taken only after the sweep,
+                                               within 12,288 cycles, and comes back
+                                               ``INVALID``. No record from before the reset
+                                               leaves
 ``top_spec_twt``               7.6, 8.3        No batch before a start in the future, first
                                                batch within 8 x ``NUM_STA`` + 64 cycles of each
                                                start, none from the lead end to the next start,
@@ -708,4 +727,38 @@ Entry                           Stimulus
 ``top_take_race_commit``        Sleep, radio mask and disable commits of a shared station ending
                                 from -24 to +8 cycles, restored after the round
 ``top_take_race_completion``    The previous round's batches completed from -8 to +8 cycles
+==============================  ==================================================================
+
+
+14. Opens that meet a completion
+================================
+
+``dv/top/test_top_open_race.py`` places a batch request of radio B in the
+cycles around the completion of the same queue's batch on radio A, so that
+B's lane opens a queue that the completion has just released. One
+multi-link station is alone on the rings, and B's request lands on every
+cycle from 8 before to 8 after the completion's acceptance and from 27 to
+51 after it, where B can first get the station. Beside the model, a checker
+of the ports fails a frame that is in two batches at once or sent after its
+acknowledgement, a retry out of sequence order or behind a new frame, a
+sequence number skipped or repeated, and a header ``ssn`` that differs from
+its first MPDU. The groups of the test list are given below.
+
+==============================  ==================================================================
+Entry                           Stimulus
+==============================  ==================================================================
+``top_open_race_mask3``         Radio mask 0b011, completions with some, none or every MPDU lost
+                                and with no bitmap beats
+``top_open_race_mask7``         The same with radio mask 0b111
+``top_open_race_retry_limit``   ``RETRY_LIMIT`` 2 and 3, so completions return ``RETRY_LIMIT``
+                                frames during the race
+``top_open_race_enqueue``       Descriptors of the queue enqueued around the race
+``top_open_race_held``          Egress and BlockAckReq ports held for 200 cycles at random
+``top_open_race_lifetime``      One microsecond per cycle and a lifetime of one time unit, so
+                                frames expire during the race
+``top_open_race_two_tids``      Both TIDs of the AC backlogged, so the station stays servable on
+                                B while one queue is in flight
+``top_open_race_rival``         Radio A asks again at once, so two lanes wait for the freed queue
+``top_open_race_random_seed*``  Twelve stations on three radios, 10% to 50% loss, completions 0
+                                to 24 cycles after their batch, seeds 1 to 6
 ==============================  ==================================================================
