@@ -97,7 +97,7 @@ this release and what was not.
 | Target | Check | Time on the shared 8-core machine |
 | --- | --- | --- |
 | `make synth` | Full-size synthesis of both tops at the slow corner with a layout estimate | about 5 minutes for Aoudad-TM, 8 for Aoudad-RX |
-| `make budgets` | Port delays of each unit from the timing of the whole block at the layout size, written to `syn/ports/` | about 15 minutes |
+| `make budgets` | Port delays of each unit from the timing of the whole block at the layout size, written to `syn/ports/` | 15 to 45 minutes |
 | `make pnr` | Synthesis, layout and equivalence for each unit at 64 stations and 1,024 blocks, with the port delays of `make budgets` | about 25 minutes, 10 of them for `aud_atf` |
 | `make drc-aud_<unit>` | The platform's KLayout DRC deck on the routed GDS of one unit | 19 minutes for `aud_csr`, an estimated 2.5 hours or more for `aud_atf` |
 | `make gate` | Netlist from unknown values at the layout size, and `top_smoke` on the full-size netlist | 50 to 75 minutes, plus synthesis |
@@ -143,8 +143,8 @@ target clock.
 | Line and branch coverage of the RTL, the tests of `make coverage` on Verilator | 90% each, every cover point hit | 99.5% of lines, 99.1% of branches, all 36 cover points hit | `make coverage` |
 | Proofs at 4 stations and 16 blocks | | 4 jobs by k-induction, 1 bounded to depth 14, all pass | `make formal` |
 | Protocol models | no error | three models explored in full, no error (ring-update model: 558,904 states) | `make model` |
-| Clock at the slow corner, full size, synthesis with a layout estimate, reset timed | 480 MHz | met, +1 ps at 2,083 ps | `make synth` |
-| Cells, registers, area, full size | | 449,835 cells, 92,964 registers, 717,217 um^2 | `make synth` |
+| Clock at the slow corner, full size, synthesis with a layout estimate, reset timed | 480 MHz | met, +8 ps at 2,083 ps | `make synth` |
+| Cells, registers, area, full size | | 453,941 cells, 93,657 registers, 717,933 um^2 | `make synth` |
 | RAM macros, full size | | 104 SRAM (2,048 x 39), 1,108 register files (128 x 64) | `make synth` |
 | Unit layouts at 64 stations and 1,024 blocks | every net routed, no DRC, no negative slack at WC and BC | 6 of 7 units pass. `aud_agg` misses setup by 515.9 ps at WC on the reader open (known issue). Every net routed, no router DRC violation or wiring fault, each routed netlist proved equal to its RTL | `make pnr` |
 | Synthesized netlists from unknown values, RTL of release 1.0 | every control output known after reset, `top_smoke` passes | both passed on release 1.0. Not run on this RTL (`doc/release.rst`, section 1.5) | `make gate` |
@@ -315,8 +315,10 @@ pattern.
 - The layout runs unit by unit at 64 stations and 1,024 blocks, not as one
   block at full size, because the full block is far past 40,000 cells
   (`syn/README.rst`). The full size is timed by the synthesis estimate
-  only, which meets the clock by 1 ps on this RTL. Estimates of earlier RTL
-  of this tree ranged from +48 ps to -78 ps (`make synth`).
+  only, which meets the clock by 8 ps on this RTL. Estimates of earlier RTL
+  of this tree ranged from +48 ps to -78 ps, and one of an RTL with a mend
+  that was taken back missed by 22 ps on paths the mend did not touch
+  (`make synth`).
 - One mutant is waived on an argument and two are proved equivalent
   (`doc/mutants.rst`).
 - Two paths cross unit layouts in one cycle. The reader open runs from the
