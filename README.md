@@ -98,9 +98,9 @@ this release and what was not.
 | --- | --- | --- |
 | `make synth` | Full-size synthesis of both tops at the slow corner with a layout estimate | about 5 minutes for Aoudad-TM, 8 for Aoudad-RX |
 | `make budgets` | Port delays of each unit from the timing of the whole block at the layout size, written to `syn/ports/` | 15 to 45 minutes |
-| `make pnr` | Synthesis, layout and equivalence for each unit at 64 stations and 1,024 blocks, with the port delays of `make budgets` | about 25 minutes, 10 of them for `aud_atf` |
+| `make pnr` | Synthesis, layout and equivalence for each unit at 64 stations and 1,024 blocks, with the port delays of `make budgets` | 25 to 60 minutes, 10 to 35 of them for `aud_atf` |
 | `make drc-aud_<unit>` | The platform's KLayout DRC deck on the routed GDS of one unit | 19 minutes for `aud_csr`, an estimated 2.5 hours or more for `aud_atf` |
-| `make gate` | Netlist from unknown values at the layout size, and `top_smoke` on the full-size netlist | 50 to 75 minutes, plus synthesis |
+| `make gate` | Netlist from unknown values at the layout size, and `top_smoke` on the full-size netlist | 50 to 115 minutes, plus synthesis |
 | `make soak` | Four long stress seeds, about 200,000 descriptors each | about 13 minutes per seed, four at once |
 | `make model` | The five protocol models, three of Aoudad-TM and two of Aoudad-RX | about 7 minutes |
 
@@ -109,8 +109,8 @@ this release and what was not.
 The last release is version 1.0 (`VERSION` reads 0x0001_0000). This tree
 reads 0x0001_0001 for release 1.1, which carries the mends listed in
 `doc/release.rst` and has been laid out and checked as recorded there. It is
-not cut, because unit layouts miss the clock on paths across units (known
-issues). A release is cut from a commit on which `.ci/run` and the release
+not cut, because the layout of `aud_agg` misses the clock on the reader open
+(known issues). A release is cut from a commit on which `.ci/run` and the release
 checks above pass, `make budgets` first and its port delays committed:
 
 ```
@@ -146,26 +146,24 @@ target clock.
 | Clock at the slow corner, full size, synthesis with a layout estimate, reset timed | 480 MHz | met, +8 ps at 2,083 ps | `make synth` |
 | Cells, registers, area, full size | | 453,941 cells, 93,657 registers, 717,933 um^2 | `make synth` |
 | RAM macros, full size | | 104 SRAM (2,048 x 39), 1,108 register files (128 x 64) | `make synth` |
-| Unit layouts at 64 stations and 1,024 blocks | every net routed, no DRC, no negative slack at WC and BC | 6 of 7 units pass. `aud_agg` misses setup by 515.9 ps at WC on the reader open (known issue). Every net routed, no router DRC violation or wiring fault, each routed netlist proved equal to its RTL | `make pnr` |
-| Synthesized netlists from unknown values, RTL of release 1.0 | every control output known after reset, `top_smoke` passes | both passed on release 1.0. Not run on this RTL (`doc/release.rst`, section 1.5) | `make gate` |
+| Unit layouts at 64 stations and 1,024 blocks | every net routed, no DRC, no negative slack at WC and BC | 6 of 7 units pass. `aud_agg` misses setup by 121.8 ps at WC and 78.5 ps at BC on the reader open (known issue). Every net routed, no router DRC violation or wiring fault, each routed netlist proved equal to its RTL | `make pnr` |
+| Synthesized netlists from unknown values | every control output known after reset, `top_smoke` passes | both pass, `top_smoke` with the simulated times of the RTL run | `make gate` |
 | Stress seeds of about 200,000 descriptors each, every mode change interleaved | no hang, no descriptor lost or duplicated | all 4 seeds pass (201,013 to 209,979 descriptors returned) | `make soak` |
 
 The unit layouts of `make pnr` at 64 stations and 1,024 blocks give the
 figures below (slack in ps, area of cells and macros in um^2, cells after
-routing without fill, decap and tap cells). `aud_buf`, `aud_rcp` and
-`aud_bat` were laid out with the port files of an earlier budget run, on
-the same RTL of their own. `syn/README.rst` gives the synthesis figures of
-each unit and the port constraints.
+routing without fill, decap and tap cells). `syn/README.rst` gives the
+synthesis figures of each unit and the port constraints.
 
 | Unit | Cells | Area | Macros | Setup WC | Hold WC | Setup BC | Hold BC | Router DRC | Unrouted nets | Wiring faults | Routed netlist |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| aud_ing | 14,029 | 2,812 | 4 | +371.5 | +90.2 | +504.4 | +23.4 | 0 | 0 | 0 | equal to RTL |
-| aud_buf | 111,892 | 44,925 | 92 | +117.7 | +71.1 | +329.4 | +7.6 | 0 | 0 | 0 | equal to RTL |
-| aud_rcp | 58,816 | 7,266 | 0 | +311.9 | +63.5 | +593.3 | +10.5 | 0 | 0 | 0 | equal to RTL |
-| aud_atf | 468,565 | 58,052 | 4 | +1.2 | +72.6 | +281.7 | +15.8 | 0 | 0 | 0 | equal to RTL |
-| aud_agg | 54,089 | 7,122 | 2 | -515.9 | +90.1 | -471.8 | +18.2 | 0 | 0 | 0 | equal to RTL |
-| aud_bat | 68,301 | 11,681 | 12 | +57.3 | +82.8 | +317.9 | +14.3 | 0 | 0 | 0 | equal to RTL |
-| aud_csr | 9,970 | 2,899 | 6 | +93.7 | +95.8 | +393.9 | +21.8 | 0 | 0 | 0 | equal to RTL |
+| aud_ing | 13,954 | 2,806 | 4 | +328.6 | +86.4 | +457.4 | +20.7 | 0 | 0 | 0 | equal to RTL |
+| aud_buf | 111,341 | 44,898 | 92 | +24.7 | +76.2 | +375.0 | +9.1 | 0 | 0 | 0 | equal to RTL |
+| aud_rcp | 58,776 | 7,262 | 0 | +326.2 | +62.5 | +613.7 | +13.9 | 0 | 0 | 0 | equal to RTL |
+| aud_atf | 469,902 | 58,317 | 4 | +131.2 | +59.3 | +340.3 | +13.2 | 0 | 0 | 0 | equal to RTL |
+| aud_agg | 55,329 | 7,230 | 2 | -121.8 | +89.7 | -78.5 | +22.2 | 0 | 0 | 0 | equal to RTL |
+| aud_bat | 69,282 | 11,756 | 12 | +25.8 | +86.7 | +189.4 | +17.3 | 0 | 0 | 0 | equal to RTL |
+| aud_csr | 9,892 | 2,895 | 6 | +105.4 | +94.8 | +482.1 | +22.4 | 0 | 0 | 0 | equal to RTL |
 
 ## Known issues
 
@@ -321,19 +319,18 @@ pattern.
   (`make synth`).
 - One mutant is waived on an argument and two are proved equivalent
   (`doc/mutants.rst`).
-- Two paths cross unit layouts in one cycle. The reader open runs from the
-  records of `aud_agg` through the window grant of `aud_bat` and the lane
-  logic of `aud_agg` into the arbiter of `aud_buf`, and the candidate take
-  from a scheduler ring through the lane logic of `aud_agg` back into the
-  rings (190.4 ps in the timing of the whole block, against 104.2 ps kept
-  on each side of every unit boundary). In the last `make pnr` `aud_agg`
-  misses setup by 515.9 ps at WC and 471.8 ps at BC on the reader open,
-  whose port delays come from a budget run on an RTL in which it ended at
-  registers. Two earlier runs had failed on the same two paths (`aud_agg`
-  by 116.3 ps and `aud_atf` by 18.0 ps on the take). Moving the reader open
-  a cycle after the window grant moved `top_target_fairness` to 3.26%, and
-  returning the take from registers of `aud_atf` made
-  `top_sched_events_toggle` fail, so both were taken back.
+- The reader open crosses three unit boundaries in one cycle: a request of
+  `aud_bat`'s completion walk or of a lane's record decides the window grant
+  of a lane's open, and the lane of `aud_agg` presents its reader open to the
+  arbiter of `aud_buf` in the same cycle (274.5 ps of slack in the timing of
+  the whole block, against 104.2 ps kept on each side of every boundary). In
+  `make pnr` `aud_agg` misses setup on it by 121.8 ps at WC and 78.5 ps at
+  BC. Three earlier layout runs failed on it or on the candidate take, which
+  now ends at registers of the scheduler. Moving the reader open a cycle
+  after the window grant moved `top_target_fairness` to 3.26%, and
+  presenting it with the window open, with `aud_bat` failing an open whose
+  queue saw a busy clear while it waited, moved it to 3.35% (1.55% over
+  whole rounds), so both were taken back (`doc/release.rst`, section 1.2).
 - The platform's KLayout DRC deck runs in `make drc-aud_<unit>`, not in
   `make pnr`. On `aud_csr` it leaves 796 markers of M4.S.5, M5.S.5, M4.S.3
   and M4.S.4 between the router's wire ends and via pads, by rules of the
@@ -342,6 +339,7 @@ pattern.
   (`syn/README.rst`, section 3.2). The deck has not been run on the other
   six units, because it needs an estimated 2.5 hours or more on `aud_atf`,
   and its latch-up rule is left out (over 26 minutes on `aud_csr` alone).
+  It was not run on the layouts of the present RTL.
 - The unit port delays of `make budgets` come from the timing of the whole
   block at the layout size with ideal clocks. Each unit's maximum delays
   count from copies of the clock that take the mean insertion delay of the
