@@ -109,41 +109,29 @@ KLayout deck runs in ``make drc-aud_<unit>``.
 --------------
 
 The checks below were run on 2026-12-22 on the RTL of this tree, on the
-shared 8-core machine with other runs beside them, unless the table says
-otherwise.
+shared 8-core machine with other runs beside them.
 
 =======================  =================================================
 Make target              Result
 =======================  =================================================
-``.ci/run``              All six targets pass in 27 min with an empty
-                         ``HOME``, with other runs beside it: lint,
-                         elab, test (157 pass, 15 known issues fail with
-                         their own messages), mutants (53 killed, 7
-                         waived), coverage (Aoudad-TM 99.5% of lines and
-                         99.1% of branches, Aoudad-RX 99.9% and 99.4%)
-                         and formal
-``make synth``           Met at 2,083 ps by 1 ps in the layout estimate,
-                         449,835 cells, 92,964 registers, 717,217 um², 104
+``.ci/run``              CI_RESULT
+``make synth``           Met at 2,083 ps by 8 ps in the layout estimate,
+                         453,941 cells, 93,657 registers, 717,933 um², 104
                          SRAM and 1,108 register-file macros
 ``make soak``            All four seeds pass (section 1.4)
-``make budgets``         Run on the RTL with the three changes of section
-                         1.2 that were taken back. Worst slack of the
-                         whole block -26.1 ps, on the reset into
-                         ``aud_atf`` (``syn/README.rst``, section 2.1)
+``make budgets``         Every path of the whole block meets the clock
+                         after buffering. The worst path through unit
+                         ports is the reader open, +274.5 ps
+                         (``syn/README.rst``, section 2.1)
 ``make pnr``             Six of seven units pass. ``aud_agg`` misses
-                         setup by 515.9 ps at WC on the reader open.
-                         Every net routed, no router DRC violation or
-                         wiring fault. Three units were laid out with the
-                         port files of an earlier budget run
-                         (``syn/README.rst``, section 4)
-``make drc-aud_csr``     796 markers of four rules that are not listed,
-                         on a layout of ``aud_csr`` with the same RTL and
-                         earlier port delays (``syn/README.rst``, section
-                         3.2)
-``make gate``            Not run on this RTL. The X check passed on the
-                         netlists of the RTL with the admission and reader
-                         open changes, and ``top_smoke`` on the full-size
-                         netlist was stopped unfinished each time
+                         setup by 121.8 ps at WC and 78.5 ps at BC on the
+                         reader open. Every net routed, no router DRC
+                         violation or wiring fault, each routed netlist
+                         proved equal to its RTL (``syn/README.rst``,
+                         section 4)
+``make gate``            Both checks pass, ``top_smoke`` on the full-size
+                         netlist in 6,716 s (``syn/README.rst``, section
+                         5.3)
 =======================  =================================================
 
 1.4 Soak
@@ -152,26 +140,28 @@ Make target              Result
 The four seeds of ``make soak`` passed on the RTL of this tree. The table
 below gives the descriptors returned by the full-buffer point and, after the
 reset with register access, by the end of the last phase, with the last
-cycle and the wall time.
+cycle and the wall time. The counts and cycles are the same as on the RTL
+before the take path change.
 
 ======  ======  ===========  ==========  ==========  =============
 Seed    Result  Full buffer  Last phase  Cycles      Wall time (s)
 ======  ======  ===========  ==========  ==========  =============
-1       Pass    132,991      72,775      1,404,757   769
-2       Pass    134,456      66,557      1,395,269   741
-3       Pass    140,621      62,581      1,209,612   694
-4       Pass    138,619      71,360      1,440,985   814
+1       Pass    132,991      72,775      1,404,757   1,241
+2       Pass    134,456      66,557      1,395,269   1,235
+3       Pass    140,621      62,581      1,209,612   1,098
+4       Pass    138,619      71,360      1,440,985   1,302
 ======  ======  ===========  ==========  ==========  =============
 
 1.5 Checks not run
 ------------------
 
-``make model`` and ``make gate`` were not run on this RTL, for lack of
-time once the changes of section 1.2 had been taken back. The KLayout deck
-was run on ``aud_csr`` alone, for its run time on the larger units
-(``syn/README.rst``, section 3.2). The checks that section 2.4 lists as not
-run for release 1.0 were not run for this tree either, for the same
-reasons, except the deck.
+``make model`` was not run on this RTL. The take path change alters the
+ring-update pipeline that the ring-update model follows, and the model was
+not extended to the late take. The KLayout deck was run on ``aud_csr``
+alone, on a layout of the RTL before this one, for its run time on the
+larger units (``syn/README.rst``, section 3.2), and not on the layouts of
+section 1.3. The checks that section 2.4 lists as not run for release 1.0
+were not run for this tree either, for the same reasons, except the deck.
 
 2. Release 1.0
 ==============

@@ -142,7 +142,7 @@ target clock.
 | First MPDU in the builder's unit test, no failed open and one | 40 cycles | 20 and 33 cycles | `make test` (`agg_unit`) |
 | Line and branch coverage of the RTL, the tests of `make coverage` on Verilator | 90% each, every cover point hit | 99.5% of lines, 99.1% of branches, all 36 cover points hit | `make coverage` |
 | Proofs at 4 stations and 16 blocks | | 4 jobs by k-induction, 1 bounded to depth 14, all pass | `make formal` |
-| Protocol models | no error | three models explored in full, no error (ring-update model: 558,904 states) | `make model` |
+| Protocol models | no error | three models explored in full, no error (ring-update model: 558,904 states), on the RTL of release 1.0. Not run on this tree, and the ring-update model leaves out its late take (`doc/release.rst`, section 1.5) | `make model` |
 | Clock at the slow corner, full size, synthesis with a layout estimate, reset timed | 480 MHz | met, +8 ps at 2,083 ps | `make synth` |
 | Cells, registers, area, full size | | 453,941 cells, 93,657 registers, 717,933 um^2 | `make synth` |
 | RAM macros, full size | | 104 SRAM (2,048 x 39), 1,108 register files (128 x 64) | `make synth` |
