@@ -114,7 +114,15 @@ shared 8-core machine with other runs beside them.
 =======================  =================================================
 Make target              Result
 =======================  =================================================
-``.ci/run``              CI_RESULT
+``.ci/run``              All six targets pass with an empty ``HOME``:
+                         lint, elab, test (185 pass, 19 known issues
+                         fail with their own messages), mutants (53
+                         killed, 7 waived), coverage (Aoudad-TM 99.5% of
+                         lines and 99.1% of branches, Aoudad-RX 99.9% and
+                         99.4%) and formal. A run before it, under the
+                         load of the layout runs, failed only
+                         ``top_close_hold_sta64`` on its 600 s wall-clock
+                         time-out
 ``make synth``           Met at 2,083 ps by 8 ps in the layout estimate,
                          453,941 cells, 93,657 registers, 717,933 um², 104
                          SRAM and 1,108 register-file macros
