@@ -306,8 +306,9 @@ pattern.
   ring-update protocol model has 2 stations, one ring and one queue state per
   station. Its default run leaves out the completion correction and a second
   ring, and no run holds the late take of a take that meets its own station
-  in stage 5 (`doc/design.rst`, section 5.2). With corrections the full run passes in 979 s, and with two rings it
-  found no error in 14 million states before it was stopped
+  in stage 5 (`doc/design.rst`, section 5.2). With corrections the full run
+  passes in 979 s, and with two rings it found no error in 14 million states
+  before it was stopped
   (`doc/protocol_model.rst`).
 - The wrap of the 16-bit admission time stamp (67 seconds) is not reached in
   simulation.
