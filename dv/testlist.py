@@ -355,6 +355,9 @@ TESTS += [
 HELD_LOSSLESS = (r"(?:management|EAPOL) descriptor \d+ taken held over \d+ cycles after its offer"
                  r" with \d+ fill records waiting, at most \d+ expected")
 
+MGMT_WAIT = (r"management descriptor of trial \d+ taken \d+ cycles after its offer with \d+"
+             r" INVALID records waiting, at most \d+ expected")
+
 SPEC_ISSUES = {
     "egress_hold": dict(
         known_issue="the ingress holds the valid lossless descriptors behind held egress records, "
@@ -364,6 +367,10 @@ SPEC_ISSUES = {
         known_issue="management and EAPOL descriptors are held at the ingress, with F far above 0, "
                     "once 10 INVALID and DROPPED records wait at the held egress port",
         known_failure=rf"^{HELD_LOSSLESS}(?:; {HELD_LOSSLESS})*(?:\n|$)"),
+    "egress_mgmt_wait": dict(
+        known_issue="a management descriptor behind ten INVALID records is held for as long as "
+                    "the egress port is, because admission waits for release queue room",
+        known_failure=rf"^{MGMT_WAIT}(?:; {MGMT_WAIT})*(?:\n|$)"),
 }
 
 TESTS += [
@@ -374,7 +381,8 @@ TESTS += [
                                    "counter_race", "blocks", "sweep",
                                    "sweep_traffic", "tail_drop", "bounds", "enable",
                                    "linking", "linking_load", "ingress", "egress_hold",
-                                   "egress_admit", "egress_counters", "egress_reset"))
+                                   "egress_admit", "egress_counters", "egress_reset",
+                                   "egress_mgmt_wait"))
 ]
 
 

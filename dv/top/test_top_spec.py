@@ -2398,3 +2398,91 @@ async def egress_reset(dut):
     rows.append(("records after the reset", len(env.egress_cycles) - records_before))
     env.report("reset with the egress port held", rows)
     assert not problems, "; ".join(problems)
+
+
+# ============================================================================
+# Management descriptor behind INVALID records at a held egress port (4.3)
+# ============================================================================
+
+WAIT_NUM_STA = 16
+WAIT_STA     = 1
+WAIT_INVALID = 15       # below NUM_STA and never enabled
+WAIT_CODE    = 4000
+WAIT_TRIALS  = 11
+WAIT_HOLD    = 300      # cycles the port stays held after the last first offer
+RATE_BOUND   = 64
+
+
+async def hold_after_offers(env, watch, descs):
+    """Keep the port held until WAIT_HOLD cycles after the latest first offer of descs."""
+    while True:
+        await RisingEdge(env.dut.clk)
+        offers = [watch.offered[desc.cookie] for desc in descs if desc.cookie in watch.offered]
+        if offers and env.cycle - max(offers) >= WAIT_HOLD:
+            return
+
+
+@spec_test("egress_mgmt_wait")
+async def egress_mgmt_wait(dut):
+    """A management descriptor offered behind k INVALID descriptors, k = 1 to 11.
+
+    Sections 4.1 and 4.3 admit it, because its station is enabled and every
+    block is free, and it never produces a completion record of its own at
+    admission. With nothing admitted since the last drain the enqueue path
+    is empty, so nothing but the ingress pace may hold it back. The INVALID
+    descriptors of station 15 produce records, and their sources may stall
+    behind the held port, so an INVALID descriptor may be held. The
+    management descriptor is offered in the cycle after the last INVALID
+    one is taken, and it must be taken within TAKE_CYCLES of that offer in
+    every trial.
+    """
+    env = await start(dut, watchdog_cycles=400000)
+    watch = IngressWatch(env)
+    egress = EgressHold(env)
+    await env.set_num_sta(WAIT_NUM_STA)
+    await env.configure_station(WAIT_STA, station(weight=1))
+    await env.set_rate(0, WAIT_STA, WAIT_CODE)
+    await env.rate_source.wait()
+    await env.cycles(RATE_BOUND + 16)
+    expected = {}
+    rows, problems = [], []
+
+    for count in range(1, WAIT_TRIALS + 1):
+
+        # Trial with the port held
+        await egress.hold()
+        invalid = [env.descriptor(WAIT_INVALID, 0, 100) for _ in range(count)]
+        mgmt = env.descriptor(WAIT_STA, 0, 100, MGMT)
+        for desc in invalid:
+            expected[desc.cookie] = (desc, INVALID)
+        expected[mgmt.cookie] = (mgmt, OK)
+        for desc in invalid + [mgmt]:
+            env.send_word(desc.word())
+        await hold_after_offers(env, watch, invalid + [mgmt])
+        taken = sum(1 for desc in invalid if desc.cookie in watch.taken)
+
+        # Release and drain
+        released = await egress.release()
+        await wait_for(env, lambda: mgmt.cookie in watch.taken, HELD_CYCLES,
+                       f"management descriptor of trial {count} after the release", step=1)
+        await wait_for(env, lambda: all_returned(env, invalid), 4 * count + 400,
+                       f"INVALID records of trial {count}")
+        await serve_all(env, 0, BE, [mgmt], f"management descriptor of trial {count}")
+
+        offered = watch.offered[mgmt.cookie]
+        wait = watch.taken[mgmt.cookie] - offered
+        rows.append((f"trial {count:2d}", f"{taken} of {count} INVALID taken in the hold,"
+                     f" management offered at {offered}, taken at {watch.taken[mgmt.cookie]}"
+                     f" (wait {wait}), port released at {released}"))
+        if wait > TAKE_CYCLES:
+            problems.append(f"management descriptor of trial {count} taken {wait} cycles after"
+                            f" its offer with {taken} INVALID records waiting, at most"
+                            f" {TAKE_CYCLES} expected")
+
+    # Every descriptor once, with its status
+    await env.ingress_idle()
+    await finish(env)
+    problems[:0] = wrong_statuses(env, expected) + ownership(env)
+    rows.append(("records checked", len(expected)))
+    env.report("management descriptor behind INVALID records", rows)
+    assert not problems, "; ".join(problems)
