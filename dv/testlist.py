@@ -167,6 +167,8 @@ TESTS += [
              known_issue="114.1 M/s admitted and 118.3 M/s completed: one completion walk at a "
                          "time does not keep up with radios that ask whenever they may",
              known_failure=r"^required 0\.25 per cycle less 4: "),
+    top_test("top_target_throughput_eager_acs", "test_top_targets", seed=57, timeout=1800,
+             plusargs=("+target=throughput_eager_acs",)),
     top_test("top_target_batch", "test_top_targets", seed=52, timeout=900,
              plusargs=("+target=batch",)),
     top_test("top_target_fairness", "test_top_targets", seed=53, timeout=900,
@@ -295,7 +297,7 @@ TESTS += [
     for index, (group, timeout) in enumerate((
         ("lossless_mgmt", 600), ("lossless_eapol", 600), ("lossless_tick480", 1800),
         ("full_data", 1800), ("full_invalid", 1800), ("eager_completions", 900),
-        ("bar_deferred", 600), ("reset_apb", 600)))
+        ("bar_deferred", 600), ("reset_apb", 600), ("eager_completions_1024", 1800)))
 ]
 
 # ============================================================================

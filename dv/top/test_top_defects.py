@@ -387,6 +387,91 @@ async def eager_completions(dut):
 
 
 # ============================================================================
+# 3b. Completions behind eager radios, 1,024 stations
+# ============================================================================
+
+# Each radio returns a completion in the cycle after its batch's last beat and
+# asks again at once, so at the end of the window a radio holds at most one
+# completion that the block cannot yet have taken: that of the batch whose
+# last beat came in the final cycles. Any further completion waiting means
+# the completion path falls behind the batches, and the backlog grows.
+WIDE_STATIONS  = 1024
+WIDE_CYCLES    = 12000
+WIDE_IN_FLIGHT = N_RADIO
+
+
+@defect_test("eager_completions_1024")
+async def eager_completions_wide(dut):
+    """Three radios ask back to back over 1,024 stations; completions must keep up."""
+    env = await start_env(dut, watchdog_cycles=3000000)
+    announce(env, "eager_completions_1024", [
+        f"{WIDE_STATIONS} stations on radios 0 to 2, MPDU limit 8, 6 frames of 200 bytes"
+        f" kept queued on TIDs 0 and 3 of every station",
+        "three radios request AC 1 whenever o_req_ready allows, each completion returned at"
+        " once with every MPDU acknowledged",
+        f"completions taken in the {WIDE_CYCLES} cycles at least the batches whose last beat"
+        f" came in them, less {WIDE_IN_FLIGHT}"])
+    await env.configure_ac(BE, quantum=65535)
+    stations = list(range(WIDE_STATIONS))
+    for sta in stations:
+        await env.configure_station(sta, station(radios=0b111, max_mpdus=8))
+    for sta in stations:
+        for radio in range(N_RADIO):
+            await env.set_rate(radio, sta, 20000)
+    await env.rate_source.wait()
+    await env.cycles(80)
+
+    # Every queue at its level before the radios start
+    feeder = Feeder(env, {(sta, tid): 6 for sta in stations for tid in (0, 3)},
+                    length=200, period=20).start()
+    await env.cycles(100)
+    await env.ingress_idle()
+    await env.cycles(200)
+
+    # Measured window
+    times = CompletionTimes(env)
+    start = env.cycle
+    await env.start_radios(acs=(BE,), txop=(64000, 64000), gap=(0, 0), loss=0.0,
+                           delay=(0, 0), idle_gap=4, ssn_shift=0.0)
+    await env.cycles(WIDE_CYCLES)
+    end = env.cycle
+    for radio in env.radios:
+        radio.running = False
+
+    issued, taken, waiting = 0, 0, {}
+    for radio in env.radios:
+        done = times.taken[radio.index]
+        ended = [batch for batch in radio.batches if start <= batch.beat_cycles[-1] < end]
+        took = sum(1 for batch in ended
+                   if getattr(batch, "ba_index", None) is not None
+                   and start <= done.get(batch.ba_index % 65536, end) < end)
+        issued += len(ended)
+        taken += took
+        waiting[radio.index] = len(ended) - took
+    mpdus = sum(len(batch.frames) for radio in env.radios for batch in radio.batches
+                if start <= batch.beat_cycles[-1] < end)
+    env.report("completions behind eager radios, 1,024 stations", [
+        ("batches issued in the window", issued),
+        ("completions taken in the window", taken),
+        ("MPDUs per cycle sent", f"{mpdus / WIDE_CYCLES:.4f}"),
+        ("completions waiting per radio at the end", waiting),
+        ("longest o_ba_tready low with a completion offered",
+         {radio: times.stalled[radio][0] for radio in times.stalled}),
+    ])
+    feeder.stop()
+    times.stop()
+
+    # Drain, then the ownership checks, before the figure
+    for radio in env.radios:
+        radio.start()
+    await env.drain(limit=1000000)
+    await env.check_quiescent(counters=False, tim=False)
+    assert taken >= issued - WIDE_IN_FLIGHT, \
+        f"{taken} completions taken for {issued} batches in {WIDE_CYCLES} cycles, at most" \
+        f" {WIDE_IN_FLIGHT} fewer allowed (waiting per radio {waiting})"
+
+
+# ============================================================================
 # 4. A deferred BlockAckReq request
 # ============================================================================
 

@@ -234,6 +234,23 @@ async def target_throughput_eager(dut):
     10% of the MPDUs lost. Required: 0.25 per cycle admitted, 0.25 per cycle
     dequeued and 0.25 per cycle completed, each less EDGE.
     """
+    await eager_window(dut, "radios asking whenever they may", "eager radios", acs=(BE,),
+                       tids=(0, 3))
+
+
+@target("throughput_eager_acs")
+async def target_throughput_eager_acs(dut):
+    """Target (a) with eager radios that draw the AC of each request at random.
+
+    The settings of throughput_eager, except that the host offers to any TID
+    of a random station and each request names a random AC, so that batches
+    come from all four ACs and every TID.
+    """
+    await eager_window(dut, "eager radios on random ACs", "eager radios on random ACs",
+                       acs=(0, 1, 2, 3), tids=tuple(range(8)))
+
+
+async def eager_window(dut, title, label, acs, tids):
     env = await start_env(dut, watchdog_cycles=6000000)
     rng = env.rng
     stations = list(range(N_STA))
@@ -255,9 +272,9 @@ async def target_throughput_eager(dut):
     window = scaled(WINDOW)
     env.ing.set_pause_generator(period([False, True, True, True]))
     for index in range(window // 4 + 1000):
-        env.send(rng.choice(stations), rng.choice((0, 3)), rng.randint(*EAGER_LENGTHS))
+        env.send(rng.choice(stations), rng.choice(tids), rng.randint(*EAGER_LENGTHS))
     times = CompletionTimes(env)
-    await env.start_radios(acs=(BE,), txop=(EAGER_TXOP, EAGER_TXOP), gap=(0, 0),
+    await env.start_radios(acs=acs, txop=(EAGER_TXOP, EAGER_TXOP), gap=(0, 0),
                            loss=EAGER_LOSS, delay=EAGER_DELAY, idle_gap=4)
     await env.cycles(500)
 
@@ -269,7 +286,7 @@ async def target_throughput_eager(dut):
     low, high = min(fullness), max(fullness)
     stall = max(times.stalled.values())
     tready_low = max(times.tready_low.values())
-    env.report("target (a), radios asking whenever they may", [
+    env.report(f"target (a), {title}", [
         ("stations enabled",            N_STA),
         ("stations served in window",   len(served)),
         ("batches in window",           batch_count),
@@ -286,7 +303,7 @@ async def target_throughput_eager(dut):
          f"{stall[0]} cycles from cycle {stall[1]}"),
         ("longest o_ba_tready low",     f"{tready_low[0]} cycles from cycle {tready_low[1]}"),
     ])
-    print_target(env, f"(a) eager radios: admitted {admitted / cycles * CLOCK_MHZ:.1f} M/s,"
+    print_target(env, f"(a) {label}: admitted {admitted / cycles * CLOCK_MHZ:.1f} M/s,"
                       f" dequeued {dequeued_window / cycles * CLOCK_MHZ:.1f} M/s, completed"
                       f" {completed / cycles * CLOCK_MHZ:.1f} M/s at 480 MHz, {N_STA} stations,"
                       f" {len(served)} served, buffer {low:.0%} to {high:.0%} full, longest"
