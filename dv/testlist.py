@@ -168,7 +168,10 @@ TESTS += [
                          "time does not keep up with radios that ask whenever they may",
              known_failure=r"^required 0\.25 per cycle less 4: "),
     top_test("top_target_throughput_eager_acs", "test_top_targets", seed=57, timeout=1800,
-             plusargs=("+target=throughput_eager_acs",)),
+             plusargs=("+target=throughput_eager_acs",),
+             known_issue="110.7 M/s admitted and 119.3 M/s completed with radios asking on random "
+                         "ACs whenever they may",
+             known_failure=r"^required 0\.25 per cycle less 4: "),
     top_test("top_target_batch", "test_top_targets", seed=52, timeout=900,
              plusargs=("+target=batch",)),
     top_test("top_target_fairness", "test_top_targets", seed=53, timeout=900,
@@ -289,6 +292,11 @@ DEFECT_ISSUES = {
                     "the longest after 2,174 cycles: one completion walk at a time falls "
                     "behind three radios",
         known_failure=r"^\d+ of \d+ completions not taken within 500 cycles of being offered"),
+    "eager_completions_1024": dict(
+        known_issue="495 completions taken for 982 batches in 12,000 cycles over 1,024 stations: "
+                    "one completion walk at a time falls behind three radios",
+        known_failure=r"^\d+ completions taken for \d+ batches in \d+ cycles, at most \d+ fewer "
+                      r"allowed"),
 }
 
 TESTS += [
@@ -370,8 +378,8 @@ SPEC_ISSUES = {
                     "once 10 INVALID and DROPPED records wait at the held egress port",
         known_failure=rf"^{HELD_LOSSLESS}(?:; {HELD_LOSSLESS})*(?:\n|$)"),
     "egress_mgmt_wait": dict(
-        known_issue="a management descriptor behind ten INVALID records is held for as long as "
-                    "the egress port is, because admission waits for release queue room",
+        known_issue="a management descriptor offered behind ten INVALID records is held until the "
+                    "held egress port is released, 304 cycles after its offer",
         known_failure=rf"^{MGMT_WAIT}(?:; {MGMT_WAIT})*(?:\n|$)"),
 }
 
