@@ -510,6 +510,20 @@ Entry                          Sections        Rules and expected values
                                                within 12,288 cycles, and comes back
                                                ``INVALID``. No record from before the reset
                                                leaves
+``top_spec_egress_mgmt_wait``  4.1, 4.3        ``NUM_STA`` 16, station 1 enabled on radio 0
+                                               with weight 1 and rate code 4,000. In trial
+                                               k (1 to 11) the port is held, k ``INVALID``
+                                               data descriptors of station 15 are offered
+                                               back to back and a management descriptor of
+                                               station 1 follows in the next cycle. The port
+                                               is released 300 cycles after the last first
+                                               offer and every record drained. The
+                                               management descriptor must be taken within 2
+                                               cycles of its offer in every trial, the bound
+                                               of ``top_spec_egress_hold``, because it is
+                                               valid, a block is free and the enqueue path
+                                               is empty. An ``INVALID`` descriptor may be
+                                               held. Known issue
 ``top_spec_twt``               7.6, 8.3        No batch before a start in the future, first
                                                batch within 8 x ``NUM_STA`` + 64 cycles of each
                                                start, none from the lead end to the next start,
@@ -570,6 +584,13 @@ Settings, fixed before its first run:
   them the test ends without draining a slow completion path; the drain and
   the ownership checks follow once they pass.
 
+``top_target_throughput_eager_acs`` runs the same case with two changes. The
+host offers to any TID of a random station, and each request names an AC
+drawn at random. Batches then come from all four ACs, so the rings of every
+AC and both TIDs of each AC are exercised while the completion path is
+loaded. The settings, the required figures and the allowance are otherwise
+those above.
+
 10. Defect cases
 ================
 
@@ -577,55 +598,65 @@ Settings, fixed before its first run:
 the 1.0 RTL, one entry each. Each fails on 1.0 and passes once the RTL
 follows the specification.
 
-================================  ==========  ===================================================
-Entry                             Sections    Checks and expected values
-================================  ==========  ===================================================
-``top_defect_lossless_mgmt``      5.3, 7.4    ``NUM_STA`` 4, ``TICK_DIV`` 1, ``LIFETIME`` 1 on
-                                              AC 1; one 3,000-byte management frame of
-                                              station 1 (rate code 24), 3,600 cycles old; 20
-                                              requests with TXOP 900 (``B1`` 12 bytes), 150
-                                              cycles apart: every answer ``TXOP_SHORT``
-``top_defect_lossless_eapol``     5.3, 7.4    The same with an EAPOL head and 40 overdue data
-                                              frames behind it; every answer ``TXOP_SHORT``,
-                                              the data frames ``EXPIRED``
-``top_defect_lossless_tick480``   5.3, 7.4    The management case at the reset ``TICK_DIV`` of
-                                              480, the frame over two time units old, 10
-                                              requests, every answer ``TXOP_SHORT``
-``top_defect_full_data``          4.3         ``HEADROOM`` 0, ``ALPHA`` 7, 64 stations, 100-byte
-                                              data over 512 station-TIDs, 4,000 past the buffer
-                                              size, no requests: ``o_ing_tready`` never low more
-                                              than 64 cycles with a descriptor offered (one per
-                                              cycle is the rate of admission; 1.0 holds over
-                                              50,000), the last 2,000 ``DROPPED``
-``top_defect_full_invalid``       4.1, 4.3    Management frames until ``FREE_BLOCKS`` is 0, then
-                                              an invalid and a data descriptor, each taken
-                                              within 64 cycles and returned ``INVALID`` and
-                                              ``DROPPED``
-``top_defect_eager_completions``  6.1         16 stations per radio, MPDU limit 8, 6 frames of
-                                              200 bytes kept on TIDs 0 and 3; three radios ask
-                                              back to back for 12,000 cycles and return each
-                                              completion 0 to 40 cycles after the batch: each
-                                              completion offered in the window taken within
-                                              500 cycles of being offered, judged 500 cycles
-                                              after the window (a batch of at most 6 MPDUs
-                                              takes well under 100 cycles of the completion
-                                              path, three radios' completions queued ahead of
-                                              it about 300), then the radios run again for the
-                                              drain
-``top_defect_bar_deferred``       6.4         ``RETRY_LIMIT`` 1 on AC 1, three stations of radio 0
-                                              each with one frame reaching the limit (no bitmap
-                                              beats) while ``i_bar_ready[0]`` is low; then high
-                                              for 100,000 cycles: three requests, each with
-                                              window start 1 (every pending request is issued
-                                              once the radio has room, as mended)
-``top_defect_reset_apb``          12          After ``INIT_DONE``, reset held while writes of
-                                              ``TICK_DIV``, ``NUM_STA`` and ``CTRL`` each stay in
-                                              the access phase for 4 cycles: every valid and
-                                              ready output of ``aud_top``, ``o_pready`` included,
-                                              low in every reset cycle; the registers at their
-                                              reset values after; a transfer on every port in
-                                              the first cycle after the reset
-================================  ==========  ===================================================
+======================================  ==========  ===================================================
+Entry                                   Sections    Checks and expected values
+======================================  ==========  ===================================================
+``top_defect_lossless_mgmt``            5.3, 7.4    ``NUM_STA`` 4, ``TICK_DIV`` 1, ``LIFETIME`` 1 on
+                                                    AC 1; one 3,000-byte management frame of
+                                                    station 1 (rate code 24), 3,600 cycles old; 20
+                                                    requests with TXOP 900 (``B1`` 12 bytes), 150
+                                                    cycles apart: every answer ``TXOP_SHORT``
+``top_defect_lossless_eapol``           5.3, 7.4    The same with an EAPOL head and 40 overdue data
+                                                    frames behind it; every answer ``TXOP_SHORT``,
+                                                    the data frames ``EXPIRED``
+``top_defect_lossless_tick480``         5.3, 7.4    The management case at the reset ``TICK_DIV`` of
+                                                    480, the frame over two time units old, 10
+                                                    requests, every answer ``TXOP_SHORT``
+``top_defect_full_data``                4.3         ``HEADROOM`` 0, ``ALPHA`` 7, 64 stations, 100-byte
+                                                    data over 512 station-TIDs, 4,000 past the buffer
+                                                    size, no requests: ``o_ing_tready`` never low more
+                                                    than 64 cycles with a descriptor offered (one per
+                                                    cycle is the rate of admission; 1.0 holds over
+                                                    50,000), the last 2,000 ``DROPPED``
+``top_defect_full_invalid``             4.1, 4.3    Management frames until ``FREE_BLOCKS`` is 0, then
+                                                    an invalid and a data descriptor, each taken
+                                                    within 64 cycles and returned ``INVALID`` and
+                                                    ``DROPPED``
+``top_defect_eager_completions``        6.1         16 stations per radio, MPDU limit 8, 6 frames of
+                                                    200 bytes kept on TIDs 0 and 3; three radios ask
+                                                    back to back for 12,000 cycles and return each
+                                                    completion 0 to 40 cycles after the batch: each
+                                                    completion offered in the window taken within
+                                                    500 cycles of being offered, judged 500 cycles
+                                                    after the window (a batch of at most 6 MPDUs
+                                                    takes well under 100 cycles of the completion
+                                                    path, three radios' completions queued ahead of
+                                                    it about 300), then the radios run again for the
+                                                    drain
+``top_defect_eager_completions_1024``   6.1         All 1,024 stations on radios 0 to 2, MPDU limit 8,
+                                                    6 frames of 200 bytes kept on TIDs 0 and 3; three
+                                                    radios ask for AC 1 back to back for 12,000 cycles
+                                                    and return each completion at once with every MPDU
+                                                    acknowledged: completions taken in the window at
+                                                    least the batches whose last beat came in it, less
+                                                    3 (each radio may hold the completion of its last
+                                                    batch at the window's end, and any other waiting
+                                                    completion is a backlog that grows). The radios
+                                                    then run on for the drain
+``top_defect_bar_deferred``             6.4         ``RETRY_LIMIT`` 1 on AC 1, three stations of radio 0
+                                                    each with one frame reaching the limit (no bitmap
+                                                    beats) while ``i_bar_ready[0]`` is low; then high
+                                                    for 100,000 cycles: three requests, each with
+                                                    window start 1 (every pending request is issued
+                                                    once the radio has room, as mended)
+``top_defect_reset_apb``                12          After ``INIT_DONE``, reset held while writes of
+                                                    ``TICK_DIV``, ``NUM_STA`` and ``CTRL`` each stay in
+                                                    the access phase for 4 cycles: every valid and
+                                                    ready output of ``aud_top``, ``o_pready`` included,
+                                                    low in every reset cycle; the registers at their
+                                                    reset values after; a transfer on every port in
+                                                    the first cycle after the reset
+======================================  ==========  ===================================================
 
 11. Settle bound during aging waves
 ===================================
