@@ -5,9 +5,10 @@
 from rx_testlist import rx_top_test
 
 RX_LATENCY_CASES = (
-    ("own_moves", 300),
-    ("bar_moves", 300),
-    ("timeouts",  300),
+    ("own_moves",  300),
+    ("bar_moves",  300),
+    ("timeouts",   300),
+    ("bar_rounds", 300),
 )
 
 # Cases that fail and are listed in the README's known issues: reason and the
@@ -18,6 +19,11 @@ RX_LATENCY_KNOWN = {
                   "step engine",
                   r"BlockAckReq moves: \d+ in-order MPDUs past 32 cycles plus the at-once "
                   r"descriptors ahead"),
+    "bar_rounds": ("an MPDU of station 0 leaves 169 cycles after its handshake with 6 at-once "
+                   "descriptors ahead, while BlockAckReqs on radios 1 and 2 move 30 windows of "
+                   "1,024 and release their held frames",
+                   r"^BlockAckReq rounds: \d+ of \d+ MPDUs of station 0 past 32 cycles plus the "
+                   r"at-once descriptors ahead"),
 }
 
 RX_BOUND_TESTS = [
@@ -38,3 +44,4 @@ RX_BOUND_TESTS += [
                 plusargs=(f"+ready={ready}",))
     for suffix, seed, ready in (("", 401, 0.3), ("_seed2", 402, 0.3), ("_ready", 403, 1.0))
 ]
+

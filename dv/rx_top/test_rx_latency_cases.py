@@ -199,3 +199,91 @@ async def timeouts(dut):
     await env.agr_del(PROBE_STA, PROBE_TID)
     await env.drain(50000)
     report(env, "reorder timeouts", probes)
+
+
+# ============================================================================
+# BlockAckReq rounds on radios 1 and 2 beside in-order MPDUs on radio 0
+# ============================================================================
+
+ROUND_STA     = range(1, 31)
+ROUND_TID     = 1
+ROUND_COUNT   = 15
+ROUND_HELD    = 3
+ROUND_AHEAD   = (1, 1000)
+ROUND_MOVE    = (1024, 2047)
+ROUND_PROBES  = 12
+ROUND_SPACING = 4
+ROUND_NUM_STA = 40
+
+
+async def ports_quiet(env):
+    await env.inputs_idle()
+    while True:
+        await env.wait_cycles(64)
+        env.flush(env.cycle - 1)
+        if not env.model.expected:
+            return
+
+
+def at_once_ahead(env, probes):
+    """Descriptors that leave at once, handed over before each probe and not yet left.
+
+    Only the MPDUs of station 0 leave at once here. Every frame of stations 1 to 30
+    is held and leaves by a release, and BlockAckReqs never leave, so none of them
+    counts. A descriptor that leaves in the cycle of the probe's handshake is still
+    counted as ahead.
+    """
+    rows = []
+    for index, probe in enumerate(probes):
+        handshake, delivered = env.latencies[probe.addr]
+        ahead = sum(1 for earlier in probes[:index]
+                    if env.latencies[earlier.addr][1] >= handshake)
+        rows.append((delivered - handshake, ahead, env.backlogs.get(probe.addr), probe.sn))
+    return rows
+
+
+@case("bar_rounds")
+async def bar_rounds(dut):
+    """Thirty BlockAckReqs release three held frames each while station 0 hands over
+    twelve MPDUs at its window start, fifteen rounds."""
+    env = RxEnv(dut, watchdog_cycles=400000)
+    await env.start()
+    await env.configure(num_sta=ROUND_NUM_STA, stations=range(ROUND_NUM_STA), reo_timeout=0)
+    env.host_ready_prob = 1.0
+    await env.agr_add(0, 0, 0, 0)
+    for sta in ROUND_STA:
+        await env.agr_add(sta, ROUND_TID, 3, 0)
+
+    starts = dict.fromkeys(ROUND_STA, 0)
+    probe_sn = 0
+    probes = []
+    for _ in range(ROUND_COUNT):
+        for sta in ROUND_STA:
+            for offset in env.rng.sample(range(ROUND_AHEAD[0], ROUND_AHEAD[1] + 1), ROUND_HELD):
+                env.send_nowait(1 + sta % 2, env.mpdu(sta, ROUND_TID,
+                                                      sn_add(starts[sta], offset)))
+        await ports_quiet(env)
+
+        for sta in ROUND_STA:
+            starts[sta] = sn_add(starts[sta], env.rng.randint(*ROUND_MOVE))
+            env.send_nowait(1 + sta % 2, env.bar(sta, ROUND_TID, starts[sta]))
+        for _ in range(ROUND_PROBES):
+            probe = env.mpdu(0, 0, probe_sn)
+            probe_sn = sn_add(probe_sn, 1)
+            await env.send(0, probe)
+            probes.append(probe)
+            # send returns a cycle after the handshake, and the source offers a cycle
+            # after the call, so handshakes are four cycles apart while the input takes them
+            await env.cycles(ROUND_SPACING - 2)
+        await ports_quiet(env)
+
+    await env.drain(50000)
+    rows = at_once_ahead(env, probes)
+    over = [row for row in rows if row[0] > IN_ORDER_LIMIT + row[1]]
+    worst = max(rows, key=lambda row: row[0] - row[1])
+    env.log.info("BlockAckReq rounds: %d MPDUs of station 0, worst %d cycles with %d at-once"
+                 " descriptors ahead (model backlog %s, sn %d); latest %d cycles; %d past"
+                 " the bound", len(rows), *worst, max(row[0] for row in rows), len(over))
+    assert not over, (f"BlockAckReq rounds: {len(over)} of {len(rows)} MPDUs of station 0"
+                      f" past 32 cycles plus the at-once descriptors ahead (cycles, ahead,"
+                      f" model backlog, sn): {sorted(over, key=lambda row: row[1] - row[0])[:6]}")
