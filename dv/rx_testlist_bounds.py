@@ -45,3 +45,23 @@ RX_BOUND_TESTS += [
     for suffix, seed, ready in (("", 401, 0.3), ("_seed2", 402, 0.3), ("_ready", 403, 1.0))
 ]
 
+# Cycles of record input that one window move in the step engine may take. None
+# reports the figures and checks only the rate without moves.
+RX_RATE_LOST_PER_MOVE = None
+
+RX_RATE_CASES = (
+    ("",           "+held=10"),
+    ("_release10", "+release=10"),
+    ("_release1",  "+release=1"),
+    ("_release30", "+release=30"),
+    ("_release0",  "+release=0"),
+)
+
+RX_RATE_LIMIT = (() if RX_RATE_LOST_PER_MOVE is None
+                 else (f"+lost_per_move={RX_RATE_LOST_PER_MOVE}",))
+
+RX_BOUND_TESTS += [
+    rx_top_test(f"rx_rate_window_moves{suffix}", "test_rx_rate_cases", seed=411 + index,
+                timeout=600, plusargs=(setting,) + RX_RATE_LIMIT)
+    for index, (suffix, setting) in enumerate(RX_RATE_CASES)
+]
