@@ -852,3 +852,163 @@ taken as held whether or not due timeouts fire first, because it leaves in
 the same place with the same status and ``SKIP`` either way. No frame of
 ``rx_counter_copy`` is refused for lack of space at the full size, so its
 ``NO_SPACE`` column is checked at zero only.
+
+7. Window moves in the step engine
+==================================
+
+A window move, BlockAckReq or delete that releases frames on pages other than
+the frame's own runs in the step engine (section 12 of the specification).
+The two tests below hold the in-order latency and the record rate to that
+section while such moves run. The reference model checks every descriptor as
+in the other tests, and each test ends with ``RxEnv.drain``.
+
+7.1 In-order latency behind BlockAckReq rounds
+----------------------------------------------
+
+``rx_latency_bar_rounds`` (``test_rx_latency_cases``, ``+case=bar_rounds``)
+measures the time from handshake to delivery of MPDUs at their window start
+while BlockAckReqs of 30 other sessions release held frames on the other two
+radios. Its settings are given in the table below.
+
+.. list-table:: BlockAckReq rounds setting
+   :header-rows: 1
+   :widths: 18 36 46
+
+   * - Setting
+     - Value
+     - Reason
+   * - Stations
+     - 0 to 39 enabled (``NUM_STA`` 40), ``REO_TIMEOUT`` 0 for every TID
+     - Every release comes from a BlockAckReq and none from a timeout.
+   * - Probe session
+     - Station 0, TID 0, window 64 from 0, on radio 0
+     - The session never holds a frame, so no release of its own is queued.
+   * - Moving sessions
+     - Stations 1 to 30, TID 1, window 1,024 from 0. Station ``s`` uses
+       radio ``1 + (s mod 2)``.
+     - Fifteen sessions on each of the other radios, whose held frames lie
+       on several pages
+   * - Held frames
+     - Three per session and round, at distinct random distances of 1 to
+       1,000 from the window start. The input and the delivery port are then
+       let drain.
+     - Every BlockAckReq of the round finds frames to release, and each round
+       starts with the engine idle.
+   * - BlockAckReqs
+     - One per session and round, 1,024 to 2,047 after the window start, all
+       queued at once on radios 1 and 2
+     - Every window moves past all its held frames, and the 30 moves come as
+       fast as the input takes them.
+   * - Probes
+     - Twelve MPDUs of station 0 per round in sequence order, started with
+       the BlockAckReqs. Their handshakes are four cycles apart while the
+       input takes them.
+     - Each probe is at its window start while the moves of the round run.
+   * - Host
+     - Ready in every cycle
+     - Setting of the bound
+   * - Length
+     - Fifteen rounds, 180 probes
+     - Each probe position within a round is met fifteen times.
+
+The at-once descriptors ahead of a probe are counted by the test from the
+handshake and delivery cycles of its own records. Only the MPDUs of station 0
+leave at once in this case, because every other frame is held and leaves by
+a release and BlockAckReqs never leave. An earlier probe is counted when it
+left in or after the cycle of the probe's handshake. The log gives the
+model's backlog beside the count. The test passes when every probe leaves
+within 32 cycles of its handshake plus that count.
+
+7.2 Record rate with window moves
+---------------------------------
+
+``rx_rate_window_moves`` (``test_rx_rate_cases``) measures the records taken
+per cycle while windows of 64 move and release frames held on other pages.
+Its settings are given in the table below.
+
+.. list-table:: Window move rate setting
+   :header-rows: 1
+   :widths: 18 36 46
+
+   * - Setting
+     - Value
+     - Reason
+   * - Background sessions
+     - Stations 0 to 44, TID 0, window 1,024 from 0. Radio ``r`` serves the
+       stations whose number modulo 3 is ``r`` in turn, with sequence numbers
+       from 1 upwards.
+     - Every background frame is held behind the missing start, so the
+       background takes one hold per record and releases nothing.
+   * - Offered rate
+     - Every radio offers a record in every cycle
+     - The input sustains one record per cycle in total (section 5.2), so a
+       shortfall is a cycle lost by the session pipeline.
+   * - Moving sessions
+     - Stations 45 to 47, TID 0, window 64 from 0, on radios 0 to 2
+     - One moving session per radio
+   * - Moves
+     - Every 300 cycles, one moving session in turn hands over an MPDU 200
+       after its window start. The window then starts 137 later, and the
+       frames held before that are released.
+     - The released frames lie on pages before the moving frame's own.
+   * - Held frames
+     - Ten frames 1 to 10 after the window start before a session's first
+       move, and ten new frames behind each new start. The moving frame stays
+       held at the window's end until the next move of its session.
+     - Every move finds frames to release. From a session's second move on it
+       releases 11, because the previous moving frame is released as well.
+   * - Timeouts
+     - ``REO_TIMEOUT`` 0 for every TID
+     - No sweep and no applied timeout take pipeline cycles.
+   * - Host
+     - Ready in every cycle
+     - Setting of the bound
+   * - Measured windows
+     - 300 cycles of warm-up, 3,000 cycles without moves, then 3,000 cycles
+       with ten moves, the first 100 cycles after the window opens
+     - The run without moves gives the full rate of the same traffic, and
+       the last move is 200 cycles clear of the window's end.
+
+The variants in the table below change the frames released per move only.
+With ``+release=N`` one new frame fewer is held behind each new start, so the
+moving frame of the session's previous move makes up the count.
+
+.. list-table:: Window move rate variants
+   :header-rows: 1
+   :widths: 34 18 22 26
+
+   * - Entry
+     - Plusarg
+     - Frames released per move
+     - Move distance
+   * - ``rx_rate_window_moves``
+     - ``+held=10``
+     - 10, then 11
+     - 200
+   * - ``rx_rate_window_moves_release10``
+     - ``+release=10``
+     - 10
+     - 200
+   * - ``rx_rate_window_moves_release1``
+     - ``+release=1``
+     - 1
+     - 200
+   * - ``rx_rate_window_moves_release30``
+     - ``+release=30``
+     - 30
+     - 200
+   * - ``rx_rate_window_moves_release0``
+     - ``+release=0``
+     - 0
+     - 64, so the window moves by one
+
+Records are counted at their handshakes. The test prints two lines that start
+with ``RATE``, which give the records taken in each window, the frames
+released per move, the cycles lost per move (3,000 less the records taken
+with moves, divided by ten), the same against the run without moves, and the
+fewest and most records lost in each 300-cycle slot. It fails when the run
+without moves takes fewer than 3,000 records, which section 12 requires with
+no timeout set. Section 12 gives no number of cycles for a move that runs in
+the step engine, so the loss per move is checked only when
+``RX_RATE_LOST_PER_MOVE`` in ``dv/rx_testlist_bounds.py`` is set. Every
+variant must then lose no more than that many cycles per move.
