@@ -25,6 +25,7 @@ LATE_SLACK        = 64
 SETTLE            = 3      # NUM_STA and STA_EN apply from the third cycle after the write
 RADIO_SKEW        = 256    # records of two radios may be processed out of handshake order
 COPY_AGE          = 16
+FRAGMENT_CYCLES   = 3      # in-order allowance per at-once fragment descriptor ahead
 READ_BASE         = 16     # a query reads its context for this plus one cycle per beat
 COUNT_LAG         = 64     # handshake to an INVALID_COUNT or BAR_IGNORED_COUNT step
 IRQ_SLACK         = 64
@@ -129,8 +130,15 @@ class Entry:
     irq_from: int = 0
     created: int = 0
     released: bool = False
+    fragment: bool = False
     backlog: int = 0
+    fragments: int = 0
     due: int = 0
+
+    @property
+    def allowance(self):
+        """Cycles that the at-once descriptors ahead add to the in-order bound."""
+        return self.backlog + (FRAGMENT_CYCLES - 1) * self.fragments
 
 
 @dataclass
@@ -1039,11 +1047,14 @@ class Model:
 
     def emit(self, delivery, queue, cycle, in_order=False, optional=False, irq_from=None,
              released=False):
+        fragment = delivery.status != INVALID and bool(delivery.more or delivery.fn)
         entry = Entry(delivery, queue, cycle, in_order, optional, created=self.now,
-                      released=released)
+                      released=released, fragment=fragment)
         if in_order:
             earlier = [other for other in self.expected.values() if other.created < self.now]
-            entry.backlog = sum(1 for other in earlier if not other.released)
+            ahead = [other for other in earlier if not other.released]
+            entry.backlog = len(ahead)
+            entry.fragments = sum(1 for other in ahead if other.fragment)
             entry.due = len(earlier)
         bit = {NO_SPACE: IRQ_NO_SPACE, DEFRAG_ERROR: IRQ_DEFRAG_ERROR,
                INVALID: IRQ_INVALID}.get(delivery.status, 0)

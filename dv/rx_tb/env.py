@@ -87,6 +87,7 @@ class RxEnv:
         self.handshakes = {}
         self.latencies = {}
         self.backlogs = {}
+        self.allowances = {}
         self.results = {}
         self.taken = []
         self.last_record = 0
@@ -466,13 +467,13 @@ class RxEnv:
     def check_latency(self, records, limit=IN_ORDER_LIMIT):
         """Handshake to delivery of each record, against the in-order bound and its backlog."""
         late = [(record.sta, record.tid, record.sn, delivery - handshake,
-                 self.backlogs.get(record.addr, 0))
+                 self.allowances.get(record.addr, 0))
                 for record in records
                 for handshake, delivery in [self.latencies[record.addr]]
-                if delivery - handshake > limit + self.backlogs.get(record.addr, 0)]
+                if delivery - handshake > limit + self.allowances.get(record.addr, 0)]
         if late:
-            raise ModelError(f"in-order frames later than {limit} cycles plus their backlog"
-                             f" (sta, tid, sn, cycles, backlog): {late[:6]}")
+            raise ModelError(f"in-order frames later than {limit} cycles plus their allowance"
+                             f" (sta, tid, sn, cycles, allowance): {late[:6]}")
 
     async def send(self, radio, record):
         pending = self.send_nowait(radio, record)
@@ -588,13 +589,15 @@ class RxEnv:
         self.latencies[addr] = (handshake, cycle)
         if entry.in_order:
             self.backlogs[addr] = entry.backlog
-        limit = IN_ORDER_LIMIT + entry.backlog
+            self.allowances[addr] = entry.allowance
+        limit = IN_ORDER_LIMIT + entry.allowance
         if (entry.in_order and self.latency_check and cycle - handshake > limit
                 and not self.stalled(handshake, cycle)):
             raise ModelError(f"in-order descriptor {entry.delivery} left {cycle - handshake}"
                              f" cycles after its handshake, with {entry.backlog} descriptors"
                              f" that leave at once handed over before it still due"
-                             f" ({entry.due} due in all)")
+                             f" ({entry.fragments} of them fragments, bound {limit} cycles,"
+                             f" {entry.due} due in all)")
 
     # ========================================================================
     # BlockAck queries
