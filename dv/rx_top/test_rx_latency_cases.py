@@ -49,24 +49,25 @@ def report(env, name, probes):
     rows = []
     for record in probes:
         handshake, delivered = env.latencies[record.addr]
-        rows.append((delivered - handshake, env.backlogs.get(record.addr), record.sta, record.sn))
+        rows.append((delivered - handshake, env.allowances.get(record.addr), record.sta,
+                     record.sn))
     probe_addresses = {record.addr for record in probes}
-    for addr, backlog in env.backlogs.items():
+    for addr, allowance in env.allowances.items():
         if addr not in probe_addresses:
             handshake, delivered = env.latencies[addr]
             record = env.sent[addr]
-            rows.append((delivered - handshake, backlog, record.sta, record.sn))
+            rows.append((delivered - handshake, allowance, record.sta, record.sn))
     over = [row for row in rows[:len(probes)] if row[1] is None]
     over += [row for row in rows if row[1] is not None and row[0] > IN_ORDER_LIMIT + row[1]]
     worst = max(rows[:len(probes)], key=lambda row: row[0] - (row[1] or 0))
     worst_all = max(rows, key=lambda row: row[0] - (row[1] or 0))
-    env.log.info("%s: %d probes at their window start, worst %d cycles with %s at-once"
-                 " descriptors ahead (sta %d sn %d); %d in-order frames in all, worst %d"
-                 " cycles with %s ahead (sta %d sn %d); %d past the bound", name, len(probes),
-                 *worst, len(rows), *worst_all, len(over))
+    env.log.info("%s: %d probes at their window start, worst %d cycles with an allowance of"
+                 " %s for at-once descriptors ahead (sta %d sn %d); %d in-order frames in all,"
+                 " worst %d cycles with an allowance of %s (sta %d sn %d); %d past the bound",
+                 name, len(probes), *worst, len(rows), *worst_all, len(over))
     assert not over, (f"{name}: {len(over)} in-order MPDUs past 32 cycles plus the at-once"
-                      f" descriptors ahead, or not taken as in order (cycles, ahead, sta, sn):"
-                      f" {sorted(over, key=lambda row: -row[0])[:6]}")
+                      f" descriptors ahead, or not taken as in order (cycles, allowance, sta,"
+                      f" sn): {sorted(over, key=lambda row: -row[0])[:6]}")
 
 
 # ============================================================================

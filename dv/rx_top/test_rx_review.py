@@ -256,7 +256,7 @@ async def rx03_latency_behind_releases(dut):
     contended = sum(1 for _, count in rows if count)
     checked = [(record.addr, latency) for record, (latency, _) in zip(probe_records, rows)
                if record.addr in env.backlogs]
-    behind = sum(1 for addr, latency in checked if latency > IN_ORDER_LIMIT + env.backlogs[addr])
+    behind = sum(1 for addr, latency in checked if latency > IN_ORDER_LIMIT + env.allowances[addr])
     env.log.info("RX-03: %d probes, worst %d cycles, %d met a release, %d of %d later than 32"
                  " cycles plus the descriptors due ahead of them", len(rows), worst, contended,
                  behind, len(checked))

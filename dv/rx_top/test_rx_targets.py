@@ -415,7 +415,7 @@ async def target_latency(dut):
     # Backlogs are known only for probes that the model takes as in order.
     checked = [(addr, latency) for addr, latency in zip(probe_addresses, latencies)
                if addr in env.backlogs]
-    behind = sum(1 for addr, latency in checked if latency > IN_ORDER_LIMIT + env.backlogs[addr])
+    behind = sum(1 for addr, latency in checked if latency > IN_ORDER_LIMIT + env.allowances[addr])
     print_target(env, f"latency: in-order MPDUs left at most {worst} cycles after their"
                       f" handshake, {len(latencies)} MPDUs, {share:.0%} of them while another"
                       f" session's release was delivered, {releases['run']} runs and"
