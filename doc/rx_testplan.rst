@@ -73,11 +73,13 @@ last beat of its previous answer has left.
 
 The handshake and delivery cycles of every record are kept. An in-order
 frame, as defined in section 12 of the specification, must leave within 32
-cycles plus its backlog, which is the number of descriptors that leave at
-once, were handed over before it and have not left at its handshake.
-Releases of other sessions do not add to the bound. A frame whose own
-session has a release queued is not in order, while an earlier descriptor of
-its session that leaves at once counts in its backlog.
+cycles plus its allowance. Its backlog is the set of descriptors that leave
+at once, were handed over before it and have not left at its handshake. Each
+of them adds one cycle to the allowance, and three cycles when it belongs to
+an MSDU made of fragments. Releases of other sessions do not add to the
+bound. A frame whose own session has a release queued is not in order, while
+an earlier descriptor of its session that leaves at once counts in its
+backlog.
 ``RxEnv.check_latency`` applies the bound to chosen frames, and with
 ``RxEnv.latency_check`` set it applies to every in-order frame whose host
 was ready from its handshake to its delivery.
@@ -197,6 +199,10 @@ the table below. Each is listed as a question to the designers.
        from a hold. Discarded and flushed fragments and the fragments of a
        complete MSDU without an agreement are counted. Frames still held or
        collected are not.
+   * - Descriptors that belong to an MSDU made of fragments (section 12)
+     - Every descriptor of a valid record with ``MORE`` set or ``FN`` above
+       0. The fragments of a complete MSDU or of a discarded context, a
+       discarded fragment and a ``DUPLICATE`` fragment each add three cycles.
    * - Pause of a radio's input during a query (section 8.2)
      - It lies within the read of section 8.1, which ends by ``10 + SIZE /
        64`` cycles after the handshake. A pause of that length that starts
@@ -504,8 +510,8 @@ The test passes when every probe MPDU leaves within 32 cycles of its
 handshake and at least a quarter of the probe MPDUs waited while a
 background release was being delivered, which shows that the case was
 reached. It reports the latest probe, the share that met a release, and the
-probes later than the bound of section 12 with its allowance of one cycle
-per descriptor due ahead of them.
+probes later than the bound of section 12 with the allowance of section
+1.2.
 
 3.4 Reorder timeout
 -------------------
