@@ -5,9 +5,10 @@
 from rx_testlist import rx_top_test
 
 RX_LATENCY_CASES = (
-    ("own_moves", 300),
-    ("bar_moves", 300),
-    ("timeouts",  300),
+    ("own_moves",  300),
+    ("bar_moves",  300),
+    ("timeouts",   300),
+    ("bar_rounds", 300),
 )
 
 # Cases that fail and are listed in the README's known issues: reason and the
@@ -18,6 +19,11 @@ RX_LATENCY_KNOWN = {
                   "step engine",
                   r"BlockAckReq moves: \d+ in-order MPDUs past 32 cycles plus the at-once "
                   r"descriptors ahead"),
+    "bar_rounds": ("an MPDU of station 0 leaves 169 cycles after its handshake with 6 at-once "
+                   "descriptors ahead, while BlockAckReqs on radios 1 and 2 move 30 windows of "
+                   "1,024 and release their held frames",
+                   r"^BlockAckReq rounds: \d+ of \d+ MPDUs of station 0 past 32 cycles plus the "
+                   r"at-once descriptors ahead"),
 }
 
 RX_BOUND_TESTS = [
@@ -37,4 +43,25 @@ RX_BOUND_TESTS += [
     rx_top_test(f"rx_counter_copy{suffix}", "test_rx_counter_copy", seed=seed, timeout=600,
                 plusargs=(f"+ready={ready}",))
     for suffix, seed, ready in (("", 401, 0.3), ("_seed2", 402, 0.3), ("_ready", 403, 1.0))
+]
+
+# Cycles of record input that one window move in the step engine may take. None
+# reports the figures and checks only the rate without moves.
+RX_RATE_LOST_PER_MOVE = None
+
+RX_RATE_CASES = (
+    ("",           "+held=10"),
+    ("_release10", "+release=10"),
+    ("_release1",  "+release=1"),
+    ("_release30", "+release=30"),
+    ("_release0",  "+release=0"),
+)
+
+RX_RATE_LIMIT = (() if RX_RATE_LOST_PER_MOVE is None
+                 else (f"+lost_per_move={RX_RATE_LOST_PER_MOVE}",))
+
+RX_BOUND_TESTS += [
+    rx_top_test(f"rx_rate_window_moves{suffix}", "test_rx_rate_cases", seed=411 + index,
+                timeout=600, plusargs=(setting,) + RX_RATE_LIMIT)
+    for index, (suffix, setting) in enumerate(RX_RATE_CASES)
 ]
