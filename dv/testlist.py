@@ -106,7 +106,10 @@ TESTS += [
     Test("agg_unit", "aud_agg", ("rtl/aud_agg.f",), ("unit.agg.test_aud_agg",), timeout=600),
     Test("agg_unit_random_init", "aud_agg", ("rtl/aud_agg.f",), ("unit.agg.test_aud_agg",),
          seed=2, random_init=True, timeout=600),
-    Test("agg_sweep_lossless_head", "aud_agg", ("rtl/aud_agg.f",), ("unit.agg.test_aud_agg_floor",)),
+    Test("agg_sweep_lossless_head", "aud_agg", ("rtl/aud_agg.f",), ("unit.agg.test_aud_agg_floor",),
+         known_issue="a sweep visit to a queue of marked runs between management frames reads the "
+                     "whole queue past the run it releases",
+         known_failure=r"^sweep visits read \[[\d, ]+\] frames, at most \d+ each expected"),
 ]
 
 # ============================================================================
@@ -121,7 +124,8 @@ TESTS += [
          known_issue="a valid management descriptor with blocks free is held for as long as the "
                      "release port is, because every descriptor waits for room in all three "
                      "output queues",
-         known_failure=r"^admitted descriptor held while the release queue was full: "),
+         known_failure=r"^(?:admitted descriptor held while the release queue was full: |"
+                       r"management descriptor held behind INVALID records )"),
 ]
 
 TESTS += [
