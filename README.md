@@ -261,13 +261,17 @@ pattern.
   radios that ask whenever they may. With 16 stations per radio and six
   frames kept queued, 561 of 593 completions are not taken within 500 cycles
   of being offered, about 24 cycles per walk of up to six MPDUs, and the
-  longest waits 2,174 cycles (`top_defect_eager_completions`). With every
-  station on three eager radios, 114.1 M/s are admitted and 118.3 M/s
-  completed against 120 M/s (`top_target_throughput_eager`). Both figures
-  come from `make test`. Overlapping the walks in `aud_bat_walk` and
-  `aud_buf_walk` took completions to 209 M/s in that test, but `make soak`
-  seed 3 then ended with 15,121 descriptors never sent, so that change was
-  taken back.
+  longest waits 2,174 cycles (`top_defect_eager_completions`). With 1,024
+  stations and completions returned at once, 495 completions are taken for
+  982 batches in 12,000 cycles (`top_defect_eager_completions_1024`). With
+  every station on three eager radios, 114.1 M/s are admitted and 118.3 M/s
+  completed against 120 M/s (`top_target_throughput_eager`), and 110.7 M/s
+  and 119.3 M/s when each request names a random AC
+  (`top_target_throughput_eager_acs`). These figures come from `make test`.
+  Overlapped walks keep up with the completions, but `make soak` seed 3 then
+  ends with 15,121 descriptors never sent, and admission in
+  `top_target_throughput_eager` falls to 87.0 M/s, so they are not in this
+  tree.
 - A station delete holds the completion walks of every radio until its last
   `FLUSHED` record has been queued for the egress port. Under egress backpressure a
   delete in soak seed 1 took 111,000 cycles, and completions of radio 1 were
@@ -279,13 +283,14 @@ pattern.
   queue of many overdue frames behind a management frame lengthens every pass
   that opens it (`doc/interface.rst`, section 5.3 counts each frame read).
   Queues in which runs of overdue data frames lie between management frames
-  need a visit per run and are read whole at each. On an RTL with the
-  first admission mend that was taken back, `make soak` seed 2 ran past its
-  400,000-cycle drain that way, with 3,040 frames in 20 queues and no queue
-  stuck, and the second one ended the same seed with the same count held. A queue-state flag that stops a visit at the first new frame it
-  does not release passed that seed, but seed 3 then failed with
-  `TXOP_SHORT` for a queue the reference model held empty, so it was taken
-  back too.
+  need a visit per run and are read whole at each. Six marked runs between
+  management frames cost visits of 53, 44, 35, 26, 17 and 8 frames read
+  (`agg_sweep_lossless_head`, `make test`). With the admission mend of the
+  item above, `make soak` seed 2 ran past its 400,000-cycle drain that way,
+  with 3,040 frames in 20 queues and no queue stuck. Stopping a visit at the
+  first frame it does not release, once the queue's floor shows every data
+  frame marked, passed that seed, but seed 3 then failed with `TXOP_SHORT`
+  for a queue the reference model held empty, so it is not in this tree.
 - The floor of the aging sweep at a lossless head takes its record of data
   enqueued during a visit from the queue's own flag, which any reader open
   clears. When a lane's reader open reaches a queue that the sweep holds, a
@@ -383,20 +388,16 @@ pattern.
   (`top_close_hold_light`, `_heavy` and `_sta64`, `make test`).
 - Admission takes a descriptor only while its enqueue, release and counter
   queues all have room for it and for every descriptor ahead of it, although
-  an admitted descriptor never uses the release queue and an invalid one uses
-  only that queue. Egress backpressure therefore holds valid descriptors too,
-  against section 6 of `doc/design.rst`. With the release port held and eight
-  INVALID records waiting, a valid management descriptor with every block free
-  was held for the whole 200-cycle hold (`ing_release_held`, `make test`).
-  `top_spec_egress_hold` fails on the same wait (the management descriptor
-  held while the egress port is, `make test`), and so does
-  `top_spec_egress_admit` (management and EAPOL descriptors held once 10
-  `INVALID` and `DROPPED` records wait). A mend that counted each queue's
-  room only for the descriptors that may use it passed both but lost one
-  counter increment in `top_spec_counter_race` and failed `top_spec_bounds`.
-  A second one, with validity judged at the handshake and a release queue of
-  13 entries, passed the tests run on it, but `make soak` seed 2 ran past its
-  400,000-cycle drain with 3,040 descriptors held, so both were taken back.
+  an admitted descriptor never uses the release queue. Egress backpressure
+  therefore holds valid lossless descriptors too, against section 4.3 of
+  `doc/interface.rst`. A management descriptor offered behind ten `INVALID`
+  records at a held egress port, with every block free, waits 304 cycles,
+  until the port is released (`top_spec_egress_mgmt_wait`), and
+  `ing_release_held`, `top_spec_egress_hold` and `top_spec_egress_admit` fail
+  on the same wait (`make test`). A mend that counts each queue's room only
+  for the descriptors that may use it passes these tests, but it has not yet
+  passed `make soak`, whose seed 2 then meets the slow drain of the aging
+  sweep below, so it is not in this tree.
 
 ## Aoudad-RX
 
