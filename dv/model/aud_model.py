@@ -807,7 +807,7 @@ class Model:
                           f" {len(beats)} beats")
             if header.tag != self.tags[radio]:
                 self.fail(f"{where}: empty batch tag {header.tag}, expected {self.tags[radio]}")
-            self._empty_batch(radio, ac, txop, request_cycle, header, where)
+            self._empty_batch(radio, ac, txop, request_cycle, header_cycle, header, where)
             return None
         if len(beats) < 2:
             self.fail(f"{where}: batch with reason 0 and no MPDU")
@@ -1023,7 +1023,27 @@ class Model:
                 return
             yield frame
 
-    def _empty_batch(self, radio, ac, txop, request_cycle, header, where):
+    def _possible_heads(self, queue, request_cycle, open_cycle):
+        """(frame, window starts) of every frame the block may take as the head at a request.
+
+        The lane judges expiry with the time unit of the request, so a frame not
+        certainly expired then can be the head. Until the lane opens the queue,
+        the aging sweep can release any frame at the head that may be expired,
+        and the window start may or may not count the frames it releases.
+        """
+        heads = []
+        gone = []
+        starts = set()
+        for frame in queue.order():
+            starts.add(queue.window_start(without=gone))
+            if not self.expiry(frame, request_cycle)[1]:
+                heads.append((frame, set(starts)))
+            if not self.expiry(frame, open_cycle, request_cycle)[0]:
+                break
+            gone.append(frame)
+        return heads
+
+    def _empty_batch(self, radio, ac, txop, request_cycle, header_cycle, header, where):
         reason = header.reason
         self.latest = max(self.latest, request_cycle)
         if reason == DISABLED:
@@ -1056,16 +1076,10 @@ class Model:
         cap = self.deficit_cap(sta, ac)
         self.sched.take(radio, ac, sta, None, None, self.credit(sta, ac), cap, request_cycle,
                         where)
-        order = [frame for frame in queue.order()]
-        starts = queue.window_starts(
-            lambda frame: self.expiry(frame, request_cycle + 64, request_cycle)[0])
-
-        live = [frame for frame in order
-                if not self.expiry(frame, request_cycle + 64, request_cycle)[0]]
-        if not live:
+        heads = self._possible_heads(queue, request_cycle, max(header_cycle, request_cycle + 64))
+        if not heads:
             self.fail(f"{where}: {REASON_NAME[reason]} for an empty queue")
             return
-        head = live[0]
         cfgs = self.station(sta).during(request_cycle - STA_SETTLE - APB_SLACK,
                                         request_cycle + 64)
         if reason == TXOP_SHORT:
@@ -1076,17 +1090,18 @@ class Model:
             budget = min(byte_budget(min(txop, cfg.txop), over, code)
                          for cfg in acs for over in overheads for code in rates)
             limit = min(budget, min(cfg.max_bytes for cfg in cfgs))
-            # The block may still take a frame that is only possibly expired as its head
-            heads = [frame for frame in order[:order.index(head)]
-                     if not self.expiry(frame, request_cycle)[1]] + [head]
-            if all(mpdu_cost(frame.desc.length) <= limit for frame in heads):
+            if all(mpdu_cost(frame.desc.length) <= limit for frame, _ in heads):
                 self.fail(f"{where}: TXOP_SHORT but every possible head frame costs at most"
-                          f" {max(mpdu_cost(frame.desc.length) for frame in heads)} bytes,"
+                          f" {max(mpdu_cost(frame.desc.length) for frame, _ in heads)} bytes,"
                           f" within B1 {budget} and the byte limit")
         else:
-            sn = head.sn if head.sn is not None else queue.next_sn
-            if (sn - queue.window_start()) % SN_MOD < min(cfg.window(tid) for cfg in cfgs):
-                self.fail(f"{where}: WINDOW but sn {sn} lies inside the window")
+            window = min(cfg.window(tid) for cfg in cfgs)
+            sns = [queue.next_sn if frame.sn is None else frame.sn for frame, _ in heads]
+            if all((sn - start) % SN_MOD < window
+                   for sn, (_, starts) in zip(sns, heads) for start in starts):
+                self.fail(f"{where}: WINDOW but every possible head frame (sn {sorted(set(sns))})"
+                          f" lies inside the window")
+        starts = set().union(*(starts for _, starts in heads))
         if header.ssn not in starts:
             self.fail(f"{where}: empty batch ssn {header.ssn}, window start {sorted(starts)}")
 
