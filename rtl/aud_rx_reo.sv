@@ -84,6 +84,21 @@ module aud_rx_reo
   logic               hold;
   logic               engine;
   logic               queued;
+  logic               park;
+  logic               park_alone;
+  logic               parked;
+  logic               park_busy;
+  logic  [  PARK_W:0] park_count;
+  logic               head_valid;
+  op_t                head_op;
+  logic               replay_ok;
+  logic               replay_take;
+  logic               copy;
+  logic               place;
+  logic               fail;
+  logic               stale;
+  logic               d_valid;
+  logic  [SESS_W-1:0] d_sess;
   logic               c_busy;
   logic               issue_valid;
   op_t                issue_op;
@@ -131,6 +146,10 @@ module aud_rx_reo
       .i_check_sess  (check_sess),
       .i_follow_valid(follow_valid),
       .i_follow      (follow),
+      .i_replay_valid(head_valid && replay_ok),
+      .i_replay_op   (head_op),
+      .o_replay_take (replay_take),
+      .i_park_count  (park_count),
       .i_retire      (retire),
       .i_flush       (flush),
       .i_hold        (hold),
@@ -173,6 +192,8 @@ module aud_rx_reo
       .i_time_rd_data(i_time_rd_data),
       .o_page_rd_en  (page_rd_en),
       .o_page_rd_page(page_rd_page),
+      .o_d_valid     (d_valid),
+      .o_d_sess      (d_sess),
       .o_c_busy      (c_busy),
       .o_e_valid     (e_valid),
       .o_e_op        (e_op),
@@ -222,6 +243,16 @@ module aud_rx_reo
       .o_hold           (hold),
       .o_engine         (engine),
       .o_queued         (queued),
+      .i_parked         (parked),
+      .i_park_busy      (park_busy),
+      .i_stale          (stale),
+      .i_park_head_sess (head_op.sess),
+      .o_park           (park),
+      .o_park_alone     (park_alone),
+      .o_replay_ok      (replay_ok),
+      .o_copy           (copy),
+      .o_place          (place),
+      .o_fail           (fail),
       .o_eng_rd_en      (eng_rd_en),
       .o_eng_rd_page    (eng_rd_page),
       .o_wr             (wr),
@@ -242,6 +273,31 @@ module aud_rx_reo
       .o_sweep_push     (sweep_push),
       .o_sweep_sess     (sweep_sess),
       .o_cmd_done       (cmd_done)
+  );
+
+  // ==========================================================================
+  // Park queue
+  // ==========================================================================
+
+  aud_rx_reo_park u_park (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_push       (park),
+      .i_alone      (park_alone),
+      .i_e_op       (e_op),
+      .i_now        (i_now),
+      .o_head_valid (head_valid),
+      .o_head_op    (head_op),
+      .i_take       (replay_take),
+      .o_count      (park_count),
+      .o_busy       (park_busy),
+      .i_copy       (copy),
+      .i_place      (place),
+      .i_fail       (fail),
+      .o_stale      (stale),
+      .i_d_valid    (d_valid),
+      .i_d_sess     (d_sess),
+      .o_parked     (parked)
   );
 
   // Page writes of the step at the write stage. An unmapped page is not

@@ -26,6 +26,12 @@ module aud_rx_reo_issue
     input logic i_follow_valid,
     input op_t  i_follow,
 
+    // Head of the park queue
+    input  logic            i_replay_valid,
+    input  op_t             i_replay_op,
+    output logic            o_replay_take,
+    input  logic [PARK_W:0] i_park_count,
+
     // Decide stage
     input logic i_retire,
     input logic i_flush,
@@ -43,6 +49,8 @@ module aud_rx_reo_issue
   // ==========================================================================
 
   logic                       room;
+  logic                       park_room;
+  logic                       grant_replay;
   logic                       grant_rec;
   logic                       grant_grp;
   logic                       grant_check;
@@ -55,6 +63,7 @@ module aud_rx_reo_issue
   op_t                        rec_op;
   op_t                        grp_op;
   op_t                        check_op;
+  op_t                        replay_op;
   op_t                        push_op;
   logic                       push;
 
@@ -67,6 +76,11 @@ module aud_rx_reo_issue
   assign room = i_init_done
               && (count_r + (OPBUF_W + 1)'(i_engine) + (OPBUF_W + 1)'(i_queued))
                  < (OPBUF_W + 1)'(OPBUF_DEPTH - 1);
+
+  // Every record or group in the buffer may still park, so together with
+  // the queue they never outnumber its entries
+  assign park_room = (PARK_W + 2)'(count_r) + (PARK_W + 2)'(i_park_count)
+                   < (PARK_W + 2)'(PARK_DEPTH);
   assign check_due = i_check_valid && i_check_timed && (check_wait_r >= ($clog2(
       CHECK_GAP
   ) + 1)'(CHECK_GAP - 1));
@@ -86,15 +100,19 @@ module aud_rx_reo_issue
   assign grp_first  = stamp_diff[LASTS_W-1];
 
   always_comb begin
-    grant_rec   = 1'b0;
-    grant_grp   = 1'b0;
-    grant_check = 1'b0;
+    grant_replay = 1'b0;
+    grant_rec    = 1'b0;
+    grant_grp    = 1'b0;
+    grant_check  = 1'b0;
     if (room) begin
       if (check_due) begin
         grant_check = 1'b1;
-      end else if (i_rec_valid && (!i_grp_valid || !grp_first || sta_tid_r != '0)) begin
+      end else if (i_replay_valid) begin
+        grant_replay = 1'b1;
+      end else if (i_rec_valid && park_room
+                   && (!i_grp_valid || !grp_first || sta_tid_r != '0)) begin
         grant_rec = 1'b1;
-      end else if (i_grp_valid) begin
+      end else if (i_grp_valid && park_room) begin
         grant_grp = 1'b1;
       end else if (i_check_valid) begin
         grant_check = 1'b1;
@@ -132,6 +150,7 @@ module aud_rx_reo_issue
   assign o_rec_ready   = grant_rec && rec_last;
   assign o_grp_ready   = grant_grp;
   assign o_check_ready = grant_check;
+  assign o_replay_take = grant_replay;
 
   // ==========================================================================
   // Operation records
@@ -184,8 +203,14 @@ module aud_rx_reo_issue
     check_op.sess = i_check_sess;
   end
 
-  assign push    = grant_rec || grant_grp || grant_check;
-  assign push_op = grant_check ? check_op : (grant_grp ? grp_op : rec_op);
+  always_comb begin
+    replay_op        = i_replay_op;
+    replay_op.replay = 1'b1;
+  end
+
+  assign push    = grant_replay || grant_rec || grant_grp || grant_check;
+  assign push_op = grant_check ? check_op
+                 : (grant_replay ? replay_op : (grant_grp ? grp_op : rec_op));
 
   // ==========================================================================
   // Operation buffer
@@ -284,7 +309,7 @@ module aud_rx_reo_issue
 
   a_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {grant_rec, grant_grp, grant_check}
+      {grant_replay, grant_rec, grant_grp, grant_check}
   ))
   else $error("aud_rx_reo_issue: two sources granted");
 `endif

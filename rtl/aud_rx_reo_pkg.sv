@@ -19,6 +19,12 @@ package aud_rx_reo_pkg;
   localparam int STA_OPS = N_TID;  // delete operations of a station delete
   localparam int CHECK_GAP = 4;  // the sweep gets a grant at least this often
   localparam int ENG_WAIT = 4;  // cycles the engine yields its page reads to operations
+`ifdef AUD_RX_PARK_DEPTH
+  localparam int PARK_DEPTH = `AUD_RX_PARK_DEPTH;
+`else
+  localparam int PARK_DEPTH = 64;
+`endif
+  localparam int PARK_W = $clog2(PARK_DEPTH);
 
   // ==========================================================================
   // Operations
@@ -48,6 +54,8 @@ package aud_rx_reo_pkg;
     logic [WINC_W-1:0] win;
     logic              flush;   // delete with status flushed
     logic              last;    // last operation of a command
+    logic              replay;  // copy of a parked operation
+    logic [TIME_W-1:0] parked;  // TIME when a copy's operation parked
   } op_t;
 
   // ==========================================================================

@@ -34,6 +34,10 @@ module aud_rx_reo_read
     output logic              o_page_rd_en,
     output logic [PAGE_W-1:0] o_page_rd_page,
 
+    // Session at D for the park queue's marker
+    output logic              o_d_valid,
+    output logic [SESS_W-1:0] o_d_sess,
+
     // Decide stage operation
     output logic               o_c_busy,
     output logic               o_e_valid,
@@ -187,6 +191,8 @@ module aud_rx_reo_read
     e_time_r      <= d_time_r;
   end
 
+  assign o_d_valid     = d_valid_r && !i_flush;
+  assign o_d_sess      = d_op_r.sess;
   assign o_c_busy      = c_valid_r;
   assign o_e_valid     = e_valid_r;
   assign o_e_op        = e_op_r;

@@ -47,6 +47,18 @@ module aud_rx_reo_step
     output logic o_engine,
     output logic o_queued,
 
+    // Park queue
+    input  logic              i_parked,
+    input  logic              i_park_busy,
+    input  logic [SESS_W-1:0] i_park_head_sess,
+    input  logic              i_stale,
+    output logic              o_park,
+    output logic              o_park_alone,
+    output logic              o_replay_ok,
+    output logic              o_copy,
+    output logic              o_place,
+    output logic              o_fail,
+
     // Engine page reads
     output logic              o_eng_rd_en,
     output logic [PAGE_W-1:0] o_eng_rd_page,
@@ -99,7 +111,6 @@ module aud_rx_reo_step
   logic   [   BLK_W-1:0]             rd_blk_r     [2];
   logic   [  PAGE_W-1:0]             rd_page_r    [2];
   logic                              rd_mapped_r  [2];
-  logic                              stall_r;
   logic   [$clog2(ENG_WAIT):0]       refused_r;
   logic                              next_r;
   op_t                               next_op_r;
@@ -215,6 +226,12 @@ module aud_rx_reo_step
   assign expired = st_in.agr && st_in.first == FIRST_KNOWN && timeout != '0
                  && TIME_W'(i_now - st_in.first_time) >= timeout;
   assign fill_expired = st_in.agr && timeout != '0 && TIME_W'(i_now - i_e_time) >= timeout;
+
+  // A frame that waited parked is timed from when it parked, so that its
+  // timeout still counts from close to its handshake
+  logic [TIME_W-1:0] hold_time;
+
+  assign hold_time = op.replay ? op.parked : i_now;
 
   // ==========================================================================
   // Moves decided in their first cycle
@@ -714,7 +731,7 @@ module aud_rx_reo_step
               && offset < hold_gap)) begin
         st.first      = FIRST_KNOWN;
         st.first_sn   = seq;
-        st.first_time = i_now;
+        st.first_time = hold_time;
       end
       if (!st.sweep) begin
         st.sweep   = 1'b1;
@@ -761,16 +778,26 @@ module aud_rx_reo_step
   // Operations beside the engine
   // ==========================================================================
 
-  // While the engine works, an operation of another session that ends in
-  // its first cycle is decided at once. Finds, time operations and skips
-  // that cannot go are put back at the tail of the buffer, because they do
-  // not depend on the order of their session's frames. A check of a locked
-  // session writes no state: it queues its skip when its frame looks overdue
-  // and otherwise pushes its session back to the sweep. It is not put back
-  // in the buffer, because the sweep would then fill the buffer with checks
-  // of sessions in long moves. Adds and deletes never pass the engine, so
-  // that a command ends after the deletes before it.
+  // The sessions of the engine and of the queued operation are locked,
+  // because their states are held as copies. An operation that needs the
+  // engine while it is taken parks, and so do frames, BlockAckReqs and
+  // commands of a parked session, so that they keep their session's order.
+  // Commands park while the engine works or anything is parked, so that a
+  // command ends after those before it. Sweep checks, finds and time
+  // operations never park and skips park only to wait for the engine,
+  // because they decide on the state they read, and a parked operation
+  // reads its state again when its copy is issued. While anything
+  // is parked, only a copy may take the engine, apart from a wait of a
+  // session with nothing parked, which needs no order.
   logic locked;
+  logic ordered;
+  logic command;
+  logic copy;
+  logic stale;
+  logic replay;
+  logic blocked;
+  logic free_engine;
+  logic free_next;
   logic single;
   logic go;
   logic start;
@@ -778,37 +805,66 @@ module aud_rx_reo_step
   logic requeue;
   logic recheck;
   logic queue;
-  logic defer;
+  logic retry;
+  logic park;
+  logic fail;
   logic act;
   logic fin;
   logic eng_done;
   logic eng_upd;
 
-  assign locked   = busy_r && (i_e_op.sess == eng_op_r.sess
-                             || (next_r && i_e_op.sess == next_op_r.sess));
-  assign single   = done && i_e_op.kind != OP_ADD && i_e_op.kind != OP_DEL;
-  assign go       = eng_ctx || (pipe && (!busy_r || (!locked && single)));
-  assign start    = pipe && !busy_r && !done;
-  assign aside    = i_e_op.kind == OP_TIME || i_e_op.kind == OP_FIND
-                  || (i_e_op.kind == OP_CHECK && i_e_op.pass);
-  assign recheck  = pipe && busy_r && !go && i_e_op.kind == OP_CHECK && !i_e_op.pass;
-  assign queue    = pipe && busy_r && !go && !recheck && !locked && !next_r
-                  && i_e_op.kind != OP_TIME && i_e_op.kind != OP_FIND;
-  assign requeue  = pipe && busy_r && !go && !queue && aside;
-  assign defer    = pipe && busy_r && !go && !queue && !requeue && !recheck;
-  assign act      = decide && go;
-  assign fin      = done && go;
-  assign eng_done = eng_ctx && done;
-  assign eng_upd  = start || eng_ctx;
+  assign locked      = busy_r && (i_e_op.sess == eng_op_r.sess
+                                || (next_r && i_e_op.sess == next_op_r.sess));
+  assign command     = i_e_op.kind == OP_ADD || i_e_op.kind == OP_DEL;
+  assign ordered     = i_e_op.kind == OP_MPDU || i_e_op.kind == OP_GRP
+                     || i_e_op.kind == OP_BAR || command;
+  assign copy        = i_e_op.replay;
+  assign stale       = copy && i_stale;
+  assign replay      = copy && !i_stale;
+  assign blocked     = locked
+                     || (ordered && !copy && (i_parked || (command && (busy_r || i_park_busy))));
+  assign free_engine = !busy_r && (replay || !i_park_busy || (wait_now && !i_parked));
+  assign free_next   = busy_r && !next_r && (replay || !i_park_busy);
+  assign single      = done && !command;
+  assign aside       = i_e_op.kind == OP_TIME || i_e_op.kind == OP_FIND
+                     || (i_e_op.kind == OP_CHECK && i_e_op.pass);
+
+  // A copy that finds the engine taken is refused and keeps its place at the
+  // head of the queue, and the copies issued after it are dropped
+  assign go          = eng_ctx || (pipe && !stale && !blocked && (free_engine || single));
+  assign start       = pipe && go && !busy_r && !done;
+  assign recheck     = pipe && !go && !copy && i_e_op.kind == OP_CHECK && !i_e_op.pass;
+  assign queue       = pipe && !go && !stale && !recheck && !blocked && free_next
+                     && !(wait_now && !replay)
+                     && i_e_op.kind != OP_TIME && i_e_op.kind != OP_FIND;
+  assign requeue     = pipe && !go && !copy && !recheck && !queue && aside
+                     && (locked || wait_now || i_e_op.kind != OP_CHECK);
+  assign retry       = pipe && !go && !copy && !recheck && !queue && !requeue && !blocked
+                     && wait_now;
+  assign park        = pipe && !go && !copy && !recheck && !queue && !requeue && !retry;
+  assign fail        = pipe && replay && !go && !queue;
+  assign act         = decide && go;
+  assign fin         = done && go;
+  assign eng_done    = eng_ctx && done;
+  assign eng_upd     = start || eng_ctx;
 
   // An operation that starts the engine leaves the buffer, and the engine
-  // keeps its entry counted until it is done
-  assign o_retire = pipe && !defer;
-  assign o_flush  = defer;
-  assign o_hold   = stall_r
-                  || (busy_r && refused_r == ($clog2(ENG_WAIT) + 1)'(ENG_WAIT - 1));
-  assign o_engine = busy_r;
-  assign o_queued = next_r;
+  // keeps its entry counted until it is done. An operation that waits for
+  // room while the engine works is issued again with those behind it,
+  // rather than queued behind another session's move.
+  assign o_retire      = pipe && !retry;
+  assign o_flush       = retry;
+  assign o_hold        = busy_r && refused_r == ($clog2(ENG_WAIT) + 1)'(ENG_WAIT - 1);
+  assign o_engine      = busy_r;
+  assign o_queued      = next_r;
+  assign o_park        = park;
+  assign o_park_alone  = !done;
+  assign o_copy        = pipe && copy;
+  assign o_place       = pipe && replay && (go || queue);
+  assign o_fail        = fail;
+
+  // Copies are issued while the engine has room for the oldest one
+  assign o_replay_ok   = !next_r && (!busy_r || i_park_head_sess != eng_op_r.sess);
 
   // Reservations go back at the write stage, one cycle after the decision
   // that disposes of the record. A slot or page taken by that decision is
@@ -877,7 +933,6 @@ module aud_rx_reo_step
       find_r     <= 1'b0;
       need_r     <= 1'b0;
       rd_pipe_r  <= '0;
-      stall_r    <= 1'b0;
       refused_r  <= '0;
       next_r     <= 1'b0;
     end else begin
@@ -887,7 +942,6 @@ module aud_rx_reo_step
       // Reads still in flight when an operation ends belong to its session,
       // so they are dropped before the next operation can take them as its own
       rd_pipe_r <= eng_done ? 2'b00 : {rd_pipe_r[0], issue};
-      stall_r   <= (stall_r || defer) && !eng_done;
       if (!(want && i_c_busy)) begin
         refused_r <= '0;
       end else if (refused_r != ($clog2(ENG_WAIT) + 1)'(ENG_WAIT)) begin
@@ -1014,7 +1068,7 @@ module aud_rx_reo_step
   always_ff @(posedge i_clk) begin
     f_dw_slot_r            <= (op.kind == OP_GRP) ? op.slot : i_slot;
     f_dw_desc_r            <= op.desc;
-    f_dw_time_r            <= i_now;
+    f_dw_time_r            <= hold_time;
     f_free_page_r          <= page_now;
     f_dir_data_r           <= dir;
     f_rel_data_r.sess      <= op.sess;
@@ -1155,12 +1209,17 @@ module aud_rx_reo_step
 
   a_one_outcome :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pipe |-> $onehot({go, requeue, recheck, queue, defer}))
+      pipe |-> $onehot({go, requeue, recheck, queue, retry, park, fail, stale}))
   else $error("aud_rx_reo_step: operation at the decide stage with no single outcome");
 
-  a_stall_drained :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) stall_r |-> busy_r && !i_e_valid)
-  else $error("aud_rx_reo_step: operation reached the decide stage while issue is stopped");
+  a_park_ordered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) park |-> ordered || is_skip)
+  else $error("aud_rx_reo_step: operation parked that may not park");
+
+  a_engine_free_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (start || queue) |-> replay || !i_park_busy || (start && wait_now && !i_parked))
+  else $error("aud_rx_reo_step: engine taken past the park queue");
 
   a_engine_read_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> busy_r && !i_c_busy)
