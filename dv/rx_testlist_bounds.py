@@ -12,13 +12,7 @@ RX_LATENCY_CASES = (
 
 # Cases that fail and are listed in the README's known issues: reason and the
 # failure message expected
-RX_LATENCY_KNOWN = {
-    "bar_moves": ("an in-order MPDU leaves 82 cycles after its handshake with 13 at-once "
-                  "descriptors ahead, behind BlockAckReqs whose moves run one by one in the "
-                  "step engine",
-                  r"BlockAckReq moves: \d+ in-order MPDUs past 32 cycles plus the at-once "
-                  r"descriptors ahead"),
-}
+RX_LATENCY_KNOWN = {}
 
 RX_BOUND_TESTS = [
     rx_top_test(f"rx_latency_{name}", "test_rx_latency_cases", seed=381 + index,

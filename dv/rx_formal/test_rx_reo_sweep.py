@@ -14,6 +14,7 @@ SESS_W = STA_W + 3
 OP_CHECK, OP_FIND, OP_TIME = 5, 6, 7
 DESC_W = 89
 LASTS_W = 6
+TIME_W = 16  # park time of an operation, below its replay and last flags
 PHASES = 20
 PHASE_CYCLES = 1000
 
@@ -120,7 +121,7 @@ async def random_sweep(dut):
             follow = retired and (handed is not None or random.random() < 0.3)
             dut.i_follow_valid.value = int(follow)
             kind = OP_CHECK if handed is not None else random.choice((OP_FIND, OP_TIME, OP_CHECK))
-            follow_op = (kind << (follow_w - 3)) | (random.getrandbits(follow_w - 3) & ~1)
+            follow_op = (kind << (follow_w - 3)) | (random.getrandbits(follow_w - 3) & ~(3 << TIME_W))
             follow_op &= ~(1 << pass_bit)
             if handed is not None:
                 # a skip that takes the token, or the check put back
@@ -128,7 +129,7 @@ async def random_sweep(dut):
                 sess_mask = ((1 << SESS_W) - 1) << sess_shift
                 follow_op = (follow_op & ~sess_mask) | (handed << sess_shift)
                 if random.random() < 0.5:
-                    follow_op |= 1 << pass_bit | 1
+                    follow_op |= 1 << pass_bit | 1 << (TIME_W + 1)
                 seen["handed"] += 1
             elif kind == OP_CHECK:
                 follow_op |= 1 << pass_bit

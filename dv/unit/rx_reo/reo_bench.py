@@ -209,14 +209,15 @@ class Bench:
     async def settle(self, quiet=60, limit=200000):
         """Wait until the inputs are drained and nothing has left for a while.
         Window moves that release nothing leave no trace at the outputs, so
-        the step engine must be idle as well."""
+        the step engine and the park queue must be idle as well."""
         still = 0
         engine = self.dut.u_reo.u_step.busy_r
+        parked = self.dut.u_reo.u_park.o_busy
         for _ in range(limit):
             before = (self.dir_entries, self.rel_entries)
             await FallingEdge(self.dut.i_clk)
             if (self.idle() and before == (self.dir_entries, self.rel_entries)
-                    and not int(engine.value)):
+                    and not int(engine.value) and not int(parked.value)):
                 still += 1
                 if still >= quiet:
                     return

@@ -9,6 +9,7 @@ rtl/aud_rx_reo_block.sv
 rtl/aud_rx_reo_first.sv
 rtl/aud_rx_reo_step.sv
 rtl/aud_rx_reo_queue.sv
+rtl/aud_rx_reo_park.sv
 rtl/aud_rx_reo.sv
 rtl/aud_rx_store_free.sv
 rtl/aud_rx_store.sv

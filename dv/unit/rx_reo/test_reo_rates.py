@@ -14,8 +14,9 @@ WIN_1024 = 3
 
 OP_MPDU, OP_GRP, OP_BAR, OP_ADD, OP_DEL, OP_CHECK, OP_FIND, OP_TIME = range(8)
 
-# Bit of the pass flag of an operation, above last, flush, win, slot, resv and status
-PASS_BIT = 1 + 1 + 2 + SLOT_W + 1 + 3
+# Bit of the pass flag of an operation, above the park time, replay, last, flush, win,
+# slot, resv and status
+PASS_BIT = 16 + 1 + 1 + 1 + 2 + SLOT_W + 1 + 3
 
 # In-order frames of this session measure the record rate
 STREAM = (15, 7)
@@ -189,3 +190,126 @@ async def test_rate_moves(dut):
     dut._log.info("in-order frame behind four moves: %d cycles to the direct queue", worst)
     assert worst <= 10, f"frame {last} reached the direct queue {worst} cycles after its record"
     bench.check(drained=False)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_rate_bar_moves(dut):
+    """In-order frames of one session while BlockAckReqs of 12 other sessions each
+    move a window of 1,024 across pages that hold frames. The moves wait for the
+    step engine one by one, and the frames pass them."""
+    bench = await start(dut, 34)
+    sessions = [(sta, 1) for sta in range(2, 14)]
+    for sta, tid in sessions:
+        bench.add(sta, tid, 0, WIN_1024)
+        for offset in (5, 200, 400, 600, 800, 1000):
+            bench.mpdu(sta, tid, offset)
+    bench.add(*STREAM, 0, WIN_64)
+    await bench.settle()
+
+    bench.latency = []
+    for index, (sta, tid) in enumerate(sessions):
+        bench.bar(sta, tid, 1024 + 64 * index)
+    for seq in range(12):
+        bench.mpdu(*STREAM, seq)
+        await bench.cycles(4)
+    await bench.settle()
+    worst = max(bench.latency)
+    dut._log.info("in-order frames behind %d BlockAckReq moves: at most %d cycles to the"
+                  " direct queue", len(sessions), worst)
+    assert worst <= 10, f"an in-order frame reached the direct queue {worst} cycles after its record"
+    bench.check()
+
+
+class InputLoss:
+    """Cycles in which a record was offered and not taken."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.lost = 0
+        self.taken = 0
+        self.paused = 0
+        self.copies = 0
+        self.refused = 0
+        self.on = False
+
+    async def run(self):
+        reo = self.dut.u_reo
+        while True:
+            await FallingEdge(self.dut.i_clk)
+            await ReadOnly()
+            if not self.on:
+                continue
+            self.paused += int(reo.u_step.o_hold.value)
+            self.copies += int(reo.u_issue.o_replay_take.value)
+            self.refused += int(reo.u_step.o_fail.value)
+            if int(self.dut.i_rec_valid.value):
+                if int(self.dut.o_rec_ready.value):
+                    self.taken += 1
+                else:
+                    self.lost += 1
+
+
+async def window_moves(dut, seed, released, moves=10, gap=300):
+    """In-order frames of the stream in every cycle, while three sessions of
+    window 64 take turns every gap cycles to move their window past the frames
+    they hold, two pages before the moving frame, and hold as many again
+    behind the new start. Returns the input cycles lost per move."""
+    bench = await start(dut, seed)
+    loss = InputLoss(dut)
+    cocotb.start_soon(loss.run())
+    movers = [(sta, 0) for sta in range(1, 4)]
+    starts = {}
+    for sta, tid in movers:
+        starts[sta] = 0
+        bench.add(sta, tid, 0, WIN_64)
+        for offset in range(1, released + 1):
+            bench.mpdu(sta, tid, offset)
+    bench.add(*STREAM, 0, WIN_64)
+    await bench.settle()
+
+    records = 0
+    loss.on = True
+    for index in range(moves):
+        sta, tid = movers[index % len(movers)]
+        base = starts[sta]
+        if released or index:
+            bench.mpdu(sta, tid, (base + 200) % 4096)
+            starts[sta] = (base + 137) % 4096
+            for offset in range(1, released + 1):
+                bench.mpdu(sta, tid, (starts[sta] + offset) % 4096)
+        for _ in range(gap):
+            while len(bench.recs) < 4:
+                bench.mpdu(*STREAM, records % 4096)
+                records += 1
+            await bench.cycles(1)
+    loss.on = False
+    while bench.recs:
+        await bench.cycles(1)
+    await bench.settle()
+    dut._log.info("%d moves releasing %d frames each: %d records taken, %d input cycles lost,"
+                  " %.1f per move; %d cycles of paused issue, %d copies, %d refused", moves,
+                  released, loss.taken, loss.lost, loss.lost / moves, loss.paused, loss.copies,
+                  loss.refused)
+    return loss.lost / moves
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_rate_window_moves(dut):
+    """A window move that releases ten frames and runs in the engine, with ten
+    frames of its session behind it, takes at most 16 input cycles."""
+    lost = await window_moves(dut, 35, 10)
+    assert lost <= 16, f"{lost:.1f} input cycles lost per move"
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_rate_window_moves_one(dut):
+    """The same with one frame released and one held behind each move."""
+    lost = await window_moves(dut, 36, 1)
+    assert lost <= 7, f"{lost:.1f} input cycles lost per move"
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_rate_window_moves_thirty(dut):
+    """The same with thirty frames released and thirty held behind each move."""
+    lost = await window_moves(dut, 37, 30)
+    assert lost <= 36, f"{lost:.1f} input cycles lost per move"
