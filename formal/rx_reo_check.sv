@@ -425,13 +425,21 @@ module rx_reo_check
       op_copies[k] = '0;
       for (int i = 0; i < OPBUF_DEPTH; i++) begin
         entry = u_reo.u_issue.entry_r[i];
-        op_copies[k] += 3'(op_live[i] && entry.kind == OP_GRP && entry.slot == SLOT_W'(k));
+        op_copies[k] += 3'(op_live[i] && !entry.replay && entry.kind == OP_GRP
+            && entry.slot == SLOT_W'(k));
       end
 
       // a group at its window start has already handed its slot on
       op_copies[k] += 3'(eng_live && eng_op.kind == OP_GRP && eng_op.slot == SLOT_W'(k)
           && !u_reo.u_step.dir_done_r);
       op_copies[k] += 3'(next_live && next_op.kind == OP_GRP && next_op.slot == SLOT_W'(k));
+      for (int i = 0; i < PARK_DEPTH; i++) begin
+        entry = op_t'(u_reo.u_park.u_ops.g_flops.mem[i][$bits(op_t)-1:0]);
+        op_copies[k] += 3'(u_reo.u_park.live_r[i] && entry.kind == OP_GRP
+            && entry.slot == SLOT_W'(k));
+      end
+      op_copies[k] += 3'(u_reo.u_park.push_r && u_reo.u_park.push_op_r.kind == OP_GRP
+          && u_reo.u_park.push_op_r.slot == SLOT_W'(k));
     end
 
     held_claims     = '0;
@@ -701,7 +709,7 @@ module rx_reo_check
       end
       for (int i = 0; i < OPBUF_DEPTH; i++) begin
         entry = u_reo.u_issue.entry_r[i];
-        sweep_copies[s] += COUNT_W'(op_live[i] && entry.kind == OP_CHECK
+        sweep_copies[s] += COUNT_W'(op_live[i] && !entry.replay && entry.kind == OP_CHECK
             && (!entry.pass || entry.last)
             && entry.sess == SESS_W'(s));
       end
@@ -711,6 +719,13 @@ module rx_reo_check
       sweep_copies[s] += COUNT_W'(next_live && next_op.kind == OP_CHECK
           && (!next_op.pass || next_op.last)
           && next_op.sess == SESS_W'(s));
+      for (int i = 0; i < PARK_DEPTH; i++) begin
+        entry = op_t'(u_reo.u_park.u_ops.g_flops.mem[i][$bits(op_t)-1:0]);
+        sweep_copies[s] += COUNT_W'(u_reo.u_park.live_r[i] && entry.kind == OP_CHECK
+            && entry.last && entry.sess == SESS_W'(s));
+      end
+      sweep_copies[s] += COUNT_W'(u_reo.u_park.push_r && u_reo.u_park.push_op_r.kind == OP_CHECK
+          && u_reo.u_park.push_op_r.last && u_reo.u_park.push_op_r.sess == SESS_W'(s));
       sweep_bad[s] = !((sessions[s].mapped == '0 || sessions[s].sweep)
           && sweep_copies[s] == COUNT_W'(sessions[s].sweep));
       sweep_ok &= !sweep_bad[s];
@@ -852,9 +867,17 @@ module rx_reo_check
 
   assign head_time = op_time_r[u_reo.u_issue.head_r];
 
+  // A parked operation keeps its handshake time, and its copies take it
+  logic [PARK_DEPTH-1:0][TIME_W-1:0] park_time_r;
+
   always_ff @(posedge i_clk) begin
+    if (u_reo.u_step.park) begin
+      park_time_r[u_reo.u_park.wr_ptr_r + PARK_W'(u_reo.u_park.push_r)] <= head_time;
+    end
     if (u_reo.u_issue.push) begin
-      op_time_r[u_reo.u_issue.tail_second] <= i_now;
+      op_time_r[u_reo.u_issue.tail_second] <= u_reo.u_issue.grant_replay
+          ? park_time_r[u_reo.u_park.fetch_ptr_r - PARK_W'(u_reo.u_park.reads)
+                        - PARK_W'(u_reo.u_park.pf_count_r)] : i_now;
     end
     if (u_reo.u_step.start) begin
       eng_time_r <= head_time;
