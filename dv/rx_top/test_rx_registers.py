@@ -162,7 +162,9 @@ async def counters_and_interrupts(dut):
     # Space in use with frames held, then the peaks
     held = [m(1, 0, sn) for sn in range(80, 200, 2)]
     await env.send_all([(1, record) for record in held])
-    await env.settle(64)
+    # Each frame moves the window in the engine, and the frames taken while
+    # it works wait parked, so they are decided well after their handshakes
+    await env.settle(600)
     for address in (regs.SLOTS_USED, regs.PAGES_USED, regs.SLOTS_PEAK, regs.PAGES_PEAK):
         await env.apb_read(address)
     await env.send(1, env.bar(1, 0, 300))
