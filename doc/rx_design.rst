@@ -425,15 +425,18 @@ leaves its block, a BlockAckReq, a timeout skip, a delete or the search for
 the next held frame) is handed to a step engine at the decide stage, and its
 session is locked until the engine is done. The engine steps in the cycles
 that no other operation needs, and the operations of other sessions that
-finish in one cycle are decided between its steps.
+finish in one cycle are decided between its steps. An operation that needs
+the engine while it is taken is parked in a queue of its own, together with
+the later operations of its session, and the pipeline goes on with the
+operations behind it.
 
 5.1 Operations
 --------------
 
 Every operation is placed in an 8-entry operation buffer before it is
-issued. The buffer keeps an operation from its issue until it is decided or
-handed to the engine, so that a cancelled operation can be issued again. The
-operations are listed below.
+issued. The buffer keeps an operation from its issue until it is decided,
+handed to the engine or parked, so that a cancelled operation can be issued
+again. The operations are listed below.
 
 .. list-table:: Operations
    :header-rows: 1
@@ -479,7 +482,10 @@ The arbiter grants one source per cycle while the buffer has two free
 entries, so that the follow-up of the operation leaving the decide stage
 always finds room. The operations in the engine and queued for it count as
 entries, because their follow-ups come when they are done. A due sweep check
-goes first, then a record or a group by their order stamps (section 4.4). A
+goes first, then a copy of a parked operation (5.6), then a record or a
+group by their order stamps (section 4.4). A record or a group is granted
+only while the buffer entries and the parked operations together are fewer
+than the 64 entries of the park queue, because every one of them may park. A
 station delete stays at the head of
 ``i_rec`` for eight cycles and puts one delete per TID into the buffer, with
 no group between them.
@@ -633,8 +639,10 @@ taken from the page as read, so that the choice does not wait for the step.
 
 A hold waits when the store has no slot or page on offer, and an operation
 that can push a delivery entry waits while a delivery queue has no room. A
-waiting operation is handed to the engine, which reads the frame's page again
-and retries the decision when it arrives.
+waiting operation is handed to the engine when the engine is free, which
+reads the frame's page again and retries the decision when it arrives. While
+the engine works on another session, the waiting operation is cancelled with
+the operations behind it and issued again at once.
 Find, time and add operations never wait, because a time operation's
 arrival time is read only once and the others push no delivery entry. A
 time operation whose skip finds no room leaves the skip to a follow-up
@@ -681,43 +689,87 @@ pauses for one cycle. While every cycle brings an operation, the engine
 therefore reads one block in every 6 cycles and issue loses one cycle in 6.
 An idle pipeline leaves every cycle to the engine.
 
-An operation that reaches the decide stage while the engine works is
-handled as listed below, in order of precedence. A locked session is the
-engine's or that of the queued operation.
+The engine holds one operation and queues one more, each with a copy of its
+session state. Their sessions are locked. An operation that needs the engine
+when it holds one and has one queued, or when other operations are parked
+already, is parked in the park queue (``aud_rx_reo_park``), a FIFO of 64
+operations in an ``aud_ram_1r1w`` with a session tag per entry. A session with an entry in the queue is parked, and
+its later frames, BlockAckReqs and commands park behind that entry, so that
+a session's operations are decided in order. An operation of the decide
+stage is handled as listed below, in order of precedence.
 
-.. list-table:: Operations beside the engine
+.. list-table:: Operations at the decide stage
    :header-rows: 1
    :widths: 45 55
 
    * - Operation
      - Outcome
-   * - Another session, decided in one cycle, not an add or delete
-     - Decided at once
-   * - Another session, no operation queued, not a find or time operation
-     - Queued with its state, session locked
+   * - Frame, BlockAckReq or command of a locked or parked session, or a
+       command while the engine works or anything is parked, other than a
+       copy
+     - Parked
+   * - Copy of a locked session
+     - Refused
    * - Check of a locked session
      - Its skip queued when its first held frame looks overdue, and
        otherwise its session pushed back to the sweep FIFO, with no state
        written
-   * - Skip, find or time operation
+   * - Find, time operation or skip of a locked session
      - Put back at the tail of the buffer
-   * - Any other
-     - Cancelled with every operation behind it, issue stopped until the
-       engine is done
+   * - Any other operation decided in one cycle
+     - Decided at once
+   * - Copy or operation with nothing parked that needs the engine, engine
+       free
+     - Starts the engine
+   * - Copy or operation with nothing parked that needs the engine, nothing
+       queued for it
+     - Queued with its state, session locked
+   * - Any other copy that needs the engine
+     - Refused
+   * - Operation that waits for room, engine free, session not parked
+     - Starts the engine, which retries it
+   * - Any other operation that waits for room, not a copy
+     - Cancelled with the operations behind it and issued again (a check
+       goes back to the sweep, a skip to the tail of the buffer)
+   * - Any other operation that needs the engine
+     - Parked
 
-Checks, skips, finds and time operations may change places with the frames
-of their session, because each of them decides only on the state it reads
-and is ignored once the frame or block it names has changed. A skip put
-back keeps its session's place in the sweep. A check is not put back,
-because the sweep would then fill the buffer with checks of sessions in
-long moves. Adds and deletes never pass the engine, so that a command ends
-after the deletes before it. When the engine is done, the queued operation
-starts like a wait. Its page is read, and its first decision is taken when
-the page arrives, on the state kept at queuing. No other operation can
-change that state, because the session is locked. Page reads of the engine
-that are still in flight when an operation ends are dropped, because they
-carry the blocks and pages of the ended operation's session, and the next
-operation reads its own blocks.
+Parked operations leave the buffer and are issued again as copies, oldest
+first. The parked entries are read ahead into a 3-entry queue, and a copy is
+granted by the arbiter while nothing is queued for the engine and the
+oldest copy is not of the engine's session. A copy of a BlockAckReq, a
+command, a skip, or a frame that looked at parking as if it needed the
+engine is issued alone, because it most likely needs the engine, and other
+copies follow each other in every cycle. A copy reads its
+state again at A and is decided like a new operation, ignoring the session
+marker. It is placed when it is decided, starts the engine or is queued,
+and only then does its entry leave the queue. A copy that finds the engine
+taken is refused: its entry stays at the head, the reads ahead start again
+from it, and the copies issued after it are dropped when they reach the
+decide stage. Copies reach the decide stage in the order they were issued,
+so an entry is never placed before an older one. A parked entry keeps the
+``TIME`` at which it parked, and a frame held from a copy takes that time as
+its own, so that its reorder timeout still counts from close to its
+handshake.
+
+The session marker is looked up at D for the operation that reaches the
+decide stage in the next cycle, against the tags and the operation parked in
+the current cycle, so the decision reads one register. A parked operation is
+written into the queue one cycle after the decision. Checks, finds and time
+operations never park, and a skip parks only to wait for the engine. They
+decide only on the state they read and are ignored once the frame or block
+that they name has changed, so they may change places with the frames of a
+parked session. A skip put back keeps its session's place in the sweep. A
+check is not put back, because the sweep would then fill the buffer with
+checks of locked sessions. Commands park while the engine works or anything
+is parked, so that a command ends after the deletes before it.
+
+When the engine is done, the queued operation starts like a wait. Its page
+is read, and its first decision is taken when the page arrives, on the state
+kept at queuing. No other operation can change that state, because the
+session is locked. Page reads of the engine that are still in flight when an
+operation ends are dropped, because they carry the blocks and pages of the
+ended operation's session, and the next operation reads its own blocks.
 
 The step figures are listed below.
 
@@ -848,6 +900,16 @@ ready in every cycle.
        session
      - 1.5
      - ``rx_reo_rates``
+   * - Frames at their window start behind BlockAckReqs of 12 other
+       sessions that each move a window of 1,024 across 6 pages, handshake
+       to ``o_dir_valid``
+     - 9 cycles
+     - ``rx_reo_rates``
+   * - Record input cycles lost per window move in the engine that releases
+       1, 10 or 30 frames and is followed by as many frames of its session,
+       with a record offered in every cycle
+     - 3.6, 12.6, 32.6
+     - ``rx_reo_rates``
 
 In the full-size synthesis of the receive engine at the slow corner, the
 unit's latest path runs from the engine's last block read to the block it
@@ -858,15 +920,19 @@ of such TIDs hold frames the sweep takes up to one cycle in four from the
 records. An applied timeout takes one more slot, its skip or the time
 operation that skips a chained gap, and a find and a time operation for the
 next held frame when frames remain behind it. A move that crosses no mapped
-page but the frame's own takes one slot. A long move of one session takes at most one
-issue cycle in 6 from the others, so their in-order frames wait about one
-cycle more for every 6 cycles spent in the buffer. They wait for the whole
-move only behind an operation that is cancelled, which is an operation of a
-locked session, a command, or a third operation that needs the engine, such
-as a BlockAckReq that moves a window holding frames on other pages. In the receive
-engine's latency target, with host ready and other sessions releasing and
-moving windows of 1,024, in-order MPDUs left at most 22 cycles after their
-input handshake.
+page but the frame's own takes one slot.
+
+While every cycle brings an operation, each page read of the engine takes
+one issue cycle, because issue pauses after ``ENG_WAIT`` refused reads, and
+each parked operation takes one more pipeline slot for its copy. A window
+move that runs in the engine therefore takes one record cycle per page that
+it reads, one for its own copy when it had to park, and one for each
+operation of its session that parks behind it. In the ``rx_reo_rates`` case
+the reads came to 2.7 cycles per move and every other lost cycle was a copy.
+In-order frames of other sessions wait only for these pauses and copies,
+never for a move. In the receive engine's latency target, with host ready
+and other sessions releasing and moving windows of 1,024, in-order MPDUs
+left at most 22 cycles after their input handshake.
 
 5.11 Checks
 -----------
@@ -882,12 +948,16 @@ never wait for each other. Beside the engine they check that no operation of
 a locked session is decided, that an engine step and an operation never
 meet at the decide stage, that an operation decided beside the engine ends
 in its cycle and is not a command, that each operation at the decide stage
-has exactly one outcome, that nothing reaches the decide stage while issue
-is stopped, that the queued operation belongs to another session, and that
-the engine never reads beside an operation at C. For the first held frame
-they check that a frame moved in its first cycle lands in the window, that a
-skip releases its frame, that a find finds a held position on its block, and
-that a release leaves a first held frame exactly when a page stays mapped.
+has exactly one outcome, that the queued operation belongs to another
+session, and that the engine never reads beside an operation at C. For the
+park queue they check that only frames, BlockAckReqs, commands and skips
+park, that the engine is taken past parked operations only by a copy or a
+wait of an unparked session, that the queue never overflows, that a copy
+is placed only as the oldest entry, and that a dropped copy is never
+refused. For the first held frame they check that a frame moved in its
+first cycle lands in the window, that a skip releases its frame, that a find
+finds a held position on its block, and that a release leaves a first held
+frame exactly when a page stays mapped.
 
 6. Delivery
 ===========
