@@ -267,6 +267,20 @@ module aud_rx_reo_step
   assign move_alone = move_span < BLK_W'(MAP_ENT)
                     && (st_in.mapped & crossed & ~(MAP_ENT'(1) << pg_idx)) == '0;
 
+  // A move that stops short of the first held frame releases nothing, so it
+  // is decided in one cycle on whatever pages it crosses. Without this, a
+  // session whose start walks through lost positions sends every frame
+  // through the engine, and the parked operations of other sessions wait
+  // behind the whole chain. The frame's page must not share a map entry
+  // with the start block.
+  logic [SN_W-1:0] first_gap;
+  logic            move_quiet;
+
+  assign first_gap  = st_in.first_sn - st_in.start;
+  assign move_quiet = (st_in.first == FIRST_PENDING || st_in.first == FIRST_KNOWN)
+                    && first_gap < SN_W'(win) && first_gap > SN_W'(move_to - st_in.start)
+                    && blk_of(seq) - from_blk < BLK_W'(MAP_ENT);
+
   // ==========================================================================
   // Block step
   // ==========================================================================
@@ -352,7 +366,7 @@ module aud_rx_reo_step
   // reservation leaves with a status, which must not pass a release of the
   // same cycle. The conditions come from the page as read, so that the
   // choice does not wait for the step.
-  assign move_one = move_alone && !mask_now[pos_of(seq)]
+  assign move_one = (move_alone || move_quiet) && !mask_now[pos_of(seq)]
                   && !(own_step && own_blk == blk_of(move_to) && mask_now[pos_of(move_to)])
                   && (op.resv ? can_hold : !own_step);
 
