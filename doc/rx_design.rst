@@ -637,6 +637,14 @@ offer, or when the frame has no reservation and the move crosses its page,
 because its direct entry could then pass a release. These conditions are
 taken from the page as read, so that the choice does not wait for the step.
 
+A move whose new start lies before the first held frame releases nothing,
+and it is decided in the same way whatever mapped pages it crosses, provided
+that the first held frame is known (5.7) and the frame's block lies fewer
+than 16 blocks after the start block. A session whose start walks through
+lost positions, one frame at a time, therefore never takes the engine. Its
+frames would otherwise park one behind the other, and the parked operations
+of other sessions would wait behind the whole chain.
+
 A hold waits when the store has no slot or page on offer, and an operation
 that can push a delivery entry waits while a delivery queue has no room. A
 waiting operation is handed to the engine when the engine is free, which
@@ -927,7 +935,10 @@ one issue cycle, because issue pauses after ``ENG_WAIT`` refused reads, and
 each parked operation takes one more pipeline slot for its copy. A window
 move that runs in the engine therefore takes one record cycle per page that
 it reads, one for its own copy when it had to park, and one for each
-operation of its session that parks behind it. In the ``rx_reo_rates`` case
+operation of its session that parks behind it. A move reads at most the 16
+mapped pages of its session and the frame's own page, and up to two reads
+ahead are dropped when it ends, so it takes at most 20 record cycles with its
+copy, plus one for each record of its session handed over while it runs. In the ``rx_reo_rates`` case
 the reads came to 2.7 cycles per move and every other lost cycle was a copy.
 In-order frames of other sessions wait only for these pauses and copies,
 never for a move. In the receive engine's latency target, with host ready
