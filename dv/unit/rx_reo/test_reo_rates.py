@@ -193,6 +193,37 @@ async def test_rate_moves(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_rate_moves_past_gap(dut):
+    """Frames that move their window by one position through lost positions,
+    while a frame is held further on the start's page, are taken one per
+    cycle, and the move that reaches the held frame releases it."""
+    bench = await start(dut, 38)
+    count = SlotCount(dut)
+    cocotb.start_soon(count.run())
+    for tid in range(8):
+        bench.add(6, tid, 0, WIN_64)
+        bench.mpdu(6, tid, 40)
+    await bench.settle()
+
+    count.on = True
+    records = 0
+    for offset in range(40):
+        for tid in range(8):
+            bench.mpdu(6, tid, 64 + offset)
+            records += 1
+    start_cycle = bench.cycle
+    while bench.recs:
+        await bench.cycles(1)
+    spent = bench.cycle - start_cycle
+    await bench.settle()
+    count.on = False
+    dut._log.info("%d frames that move their window by one past lost positions in %d cycles,"
+                  " %d cycles of paused issue", records, spent, count.paused)
+    assert spent <= records + 16, f"{records} moves took {spent} cycles"
+    bench.check(drained=False)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_rate_bar_moves(dut):
     """In-order frames of one session while BlockAckReqs of 12 other sessions each
     move a window of 1,024 across pages that hold frames. The moves wait for the
