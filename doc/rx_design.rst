@@ -918,6 +918,10 @@ ready in every cycle.
        with a record offered in every cycle
      - 3.6, 12.6, 32.6
      - ``rx_reo_rates``
+   * - Frames that move their window by one position past lost positions,
+       with a frame held further on the start's page, 8 sessions
+     - 320 frames in 320 cycles
+     - ``rx_reo_rates``
 
 In the full-size synthesis of the receive engine at the slow corner, the
 unit's latest path runs from the engine's last block read to the block it
