@@ -785,10 +785,12 @@ tests that measure them are given in the README.
        takes one cycle in four while a session whose TID has a nonzero
        ``REO_TIMEOUT`` holds frames. Each applied timeout takes one cycle, and
        two more (a find and a time operation) when frames stay held behind
-       its run. A window move, BlockAckReq or delete that releases frames on
-       pages other than the frame's own runs in the step engine. A further
-       operation that needs the engine while it holds one and has one queued
-       waits, with the records behind it, until the engine is done.
+       its run. A window move, BlockAckReq or delete that crosses a page
+       other than that of the record that moves the window, and a timeout
+       skip whose run leaves its page, can run in the step engine. Each takes
+       up to 20 cycles, plus one cycle for each record of its own session
+       handed over while it runs. Any other window move takes no cycle beyond
+       its own record.
    * - Delivery rate
      - One descriptor per cycle, one per three cycles within an MSDU made of
        fragments
