@@ -34,9 +34,10 @@ RX_BOUND_TESTS += [
     for suffix, seed, ready in (("", 401, 0.3), ("_seed2", 402, 0.3), ("_ready", 403, 1.0))
 ]
 
-# Cycles of record input that one window move in the step engine may take. None
-# reports the figures and checks only the rate without moves.
-RX_RATE_LOST_PER_MOVE = None
+# Cycles of record input that one window move in the step engine may take
+# (section 12 of the specification). None reports the figures and checks only
+# the rate without moves.
+RX_RATE_LOST_PER_MOVE = 20
 
 RX_RATE_CASES = (
     ("",           "+held=10"),

@@ -186,7 +186,8 @@ async def window_moves(dut):
     print_rate(env, f"window moves: {lost:.1f} cycles lost per move ({lost_net:.1f} against"
                     f" the run without moves), {min(slot_losses)} to {max(slot_losses)} lost"
                     f" in each {MOVE_PERIOD}-cycle slot; allowed"
-                    f" {LOST_PER_MOVE if LOST_PER_MOVE is not None else 'not set'}")
+                    f" {LOST_PER_MOVE if LOST_PER_MOVE is not None else 'not set'} plus {HELD} frames of"
+                    f" the moving session")
 
     for sta in list(BACKGROUND_STA) + list(MOVER_STA):
         await env.agr_del(sta, TID)
@@ -194,7 +195,10 @@ async def window_moves(dut):
 
     assert quiet_records >= WINDOW, (f"record rate without moves: {quiet_records} records"
                                      f" in {WINDOW} cycles, below one per cycle")
+    # The row adds a cycle for each record of the moving session handed over
+    # while the move runs. At most the HELD frames handed over behind the new
+    # start can be, so the check allows all of them.
     if LOST_PER_MOVE is not None:
-        assert lost <= float(LOST_PER_MOVE), (f"record rate with window moves: {lost:.1f}"
-                                              f" cycles lost per move, over the"
-                                              f" {LOST_PER_MOVE} allowed")
+        allowed = float(LOST_PER_MOVE) + HELD
+        assert lost <= allowed, (f"record rate with window moves: {lost:.1f} cycles lost per"
+                                 f" move, over the {allowed:.0f} allowed")
