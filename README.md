@@ -475,7 +475,8 @@ test and their reasons are in `doc/rx_testplan.rst`, section 3.
 | BlockAck answer, three radios at full rate, delivery port stalled for 10,000 cycles | header within 64 cycles, one beat per cycle | header within 32 cycles (29 while stalled), one beat per cycle in every answer | `make test` (`rx_target_answer`) |
 | In-order MPDU while other sessions release and move windows of 1,024 | 32 cycles | at most 22 cycles, 2,568 MPDUs (18 cycles behind two moves in `rx_review_rx03`) | `make test` (`rx_target_latency`) |
 | In-order MPDU behind four window moves of its own session, and while reorder timeouts of other sessions fire about every 20 cycles | 32 cycles plus the at-once descriptors ahead | 15 cycles with none ahead, and 19 cycles with 2 ahead | `make test` (`rx_latency_own_moves`, `rx_latency_timeouts`) |
-| In-order MPDU behind BlockAckReqs that move 30 windows of 1,024 | 32 cycles plus the at-once descriptors ahead | 82 cycles with 13 ahead (known issue) | `make test` (`rx_latency_bar_moves`) |
+| In-order MPDU behind BlockAckReqs that move 30 windows of 1,024, and beside 15 rounds of BlockAckReqs that release the frames of 30 such windows | 32 cycles plus the at-once descriptors ahead | 25 cycles with 3 ahead, and 20 cycles with 3 ahead over 180 MPDUs | `make test` (`rx_latency_bar_moves`, `rx_latency_bar_rounds`) |
+| Records taken while windows of 64 move every 300 cycles, each releasing 1, 10 or 30 frames and holding one fewer behind the new start, every radio offering a record each cycle | up to 20 cycles per move in the step engine, plus one per record of its own session handed over meanwhile | 1.9, 11.6 and 31.6 cycles per move (0.994, 0.961 and 0.895 records per cycle), none for a move that releases nothing | `make test` (`rx_rate_window_moves_*`) |
 | Gap skipped after its reorder timeout, up to 175 sessions holding frames | within one tick plus one sweep pass | 11 to 675 cycles after the timeout, at most 88% of the bound | `make test` (`rx_target_timeout`) |
 | Chained gaps of 20 sessions, each skipped within `REO_TIMEOUT + 1` ticks plus 4H + 64 cycles of its first frame's handshake | every gap | every gap, at least 40 cycles inside its bound | `make test` (`rx_timeout_chain`, `_seed2`, `_seed3`) |
 | Protocol models | no error | session model 293,724 states, pipeline model 1,822,423 states, no error | `make model` |
@@ -520,16 +521,22 @@ matches; any other failure, time-out or simulator error fails `make test`.
   held frames from one radio were seen taken at 112 records in 123 cycles,
   below the one record per cycle that the specification gives for one radio
   alone.
-- An in-order MPDU behind BlockAckReqs that move 30 windows of 1,024 by
-  1,024 to 2,047 leaves up to 82 cycles after its handshake
-  (`rx_latency_bar_moves`, 13 at-once descriptors ahead), and frames of
-  stations without agreements up to 116 cycles. Each such move releases
-  frames on other pages, so it runs in the step engine, which takes one
-  operation and queues one more. A third operation that needs the engine
-  is cancelled with everything behind it until the engine is done, so the
-  MPDU waits for the moves ahead of it one by one. Moves that cross no
-  mapped page but the frame's own, and reorder timeouts whose run stays in
-  its block, do not use the engine.
+- An operation that needs the step engine while the engine holds one and
+  has one queued waits in the park queue, a FIFO of 64 operations, and the
+  operations of other sessions pass it. Parked operations of different
+  sessions still leave in order, so one session's chain of engine moves can
+  hold another session's engine operation, and with it that session's
+  in-order frames, for the whole chain. In the unit bench, moves past lost
+  positions had made such a chain grow by about 21 cycles per move before
+  moves that release nothing were decided in one cycle. No top-level test
+  shows a chain of moves that release frames, which is where it remains.
+- Each record of a session handed over while that session's own move runs
+  in the step engine is parked behind it and issued again as a copy, so it
+  takes one more pipeline slot. A window move that releases ten frames and
+  is followed by nine frames of its session takes 11.6 record cycles
+  (`rx_rate_window_moves_release10`), and one followed by 29 frames takes
+  31.6 (`_release30`), within the row of section 12 of
+  `doc/rx_interface.rst` (20 cycles per move plus one per such record).
 - The descriptors of an MSDU made of fragments leave the delivery port at
   one per three cycles, because the delivery unit follows the next-slot links
   and each link must return from the store before the next read
@@ -560,6 +567,6 @@ matches; any other failure, time-out or simulator error fails `make test`.
   their events can reach the counters later than the record events.
   Section 11 of `doc/rx_interface.rst` gives them no bound. This was found by
   reading the code.
-- `aud_rx_reo_step.sv` holds about 830 lines of logic, past the 600 at which
+- `aud_rx_reo_step.sv` holds about 870 lines of logic, past the 600 at which
   the house style splits a module.
 - Layout, netlist checks and a release of this block have not been run.
