@@ -265,7 +265,8 @@ Job              Defines
 ===============  ============================================================
 rx_store_free    ``AUD_RX_N_STA=1``, ``AUD_RX_N_SLOT=16``, ``AUD_RX_N_PAGE=8``
 rx_frag          ``AUD_RX_N_STA=2``, ``AUD_RX_N_SLOT=8``, ``AUD_RX_N_FCTX=2``
-rx_reo           ``AUD_RX_N_STA=1``, ``AUD_RX_N_SLOT=16``, ``AUD_RX_N_PAGE=4``
+rx_reo           ``AUD_RX_N_STA=1``, ``AUD_RX_N_SLOT=16``, ``AUD_RX_N_PAGE=4``,
+                 ``AUD_RX_PARK_DEPTH=8``
 rx_reo_order     as ``rx_reo``, and ``RX_REO_ORDER``
 rx_reo_sweep     ``AUD_RX_N_STA=1``
 ===============  ============================================================

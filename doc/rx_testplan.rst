@@ -1014,7 +1014,8 @@ released per move, the cycles lost per move (3,000 less the records taken
 with moves, divided by ten), the same against the run without moves, and the
 fewest and most records lost in each 300-cycle slot. It fails when the run
 without moves takes fewer than 3,000 records, which section 12 requires with
-no timeout set. Section 12 gives no number of cycles for a move that runs in
-the step engine, so the loss per move is checked only when
-``RX_RATE_LOST_PER_MOVE`` in ``dv/rx_testlist_bounds.py`` is set. Every
-variant must then lose no more than that many cycles per move.
+no timeout set. It also fails when the loss per move exceeds the 20 cycles
+that section 12 gives a move in the step engine (``RX_RATE_LOST_PER_MOVE`` in
+``dv/rx_testlist_bounds.py``) plus the frames that the moving session hands
+over behind its new start. Those frames are the most of its own records that
+can arrive while the move runs, so the check allows the row's whole term.
