@@ -97,6 +97,38 @@ not match. No open was failed by the new rule in ``top_target_fairness``, so
 the earlier reader open alone moved the figure, which follows the timing of
 round ends against the window of 4,000 batches.
 
+Three further mends were made on the RTL of this tree and are not in it,
+because they are to be laid out together and one of them fails a soak seed.
+
+* Admission counted each output queue's room only for the descriptors ahead
+  that may still use it, with validity judged at the handshake and a release
+  queue of 13 entries. The egress hold cases and ``top_spec_egress_mgmt_wait``
+  passed, and ``top_spec_counter_race`` and ``top_spec_bounds`` kept passing.
+  No soak seed was finished on it. The unit case of marked runs between
+  management frames (``agg_sweep_lossless_head``) shows the slow drain of the
+  aging sweep that seed 2 met before, and stopping a visit at the first frame
+  it does not release once the queue's floor is empty passed seed 2 but
+  failed seed 3 with ``TXOP_SHORT`` for a queue the reference model held
+  empty.
+* The window port of ``aud_bat`` took every open in the cycle it was offered
+  and issued opens ahead of every other operation, so that the reader open
+  left ``aud_agg`` from registers. ``top_target_fairness`` measured 2.67%
+  (2.11% over whole rounds), and ``top_open_race_random_seed1`` failed with
+  ``TXOP_SHORT`` for an empty queue.
+* The completion walks overlapped again, with a walk that has no beats
+  keeping its own flags in the request stage (unit test
+  ``walks_behind_held_end``). ``top_defect_eager_completions`` passed, but
+  soak seed 3 again ended with 15,121 descriptors never sent, and admission
+  in ``top_target_throughput_eager`` fell to 87.0 M/s. The walks of the stuck
+  queue (station 89, TID 3) were traced and closed its batch correctly, and
+  the queue was not opened again until the drain.
+
+Both ``TXOP_SHORT`` failures fit a fault of the reference model, which
+counted a frame as live only when it could not be expired 64 cycles after the
+request, although section 5.3 of ``doc/interface.rst`` has the lane judge
+expiry at the request. The model now accepts every head frame that the
+section allows. Neither mend has been run again with the corrected model.
+
 The layout flow changed as follows. The router's wiring check is in the
 layout report again. The unit port delays come from the timing of the
 whole block (``make budgets``), and their maximum delays count from clocks
