@@ -141,20 +141,19 @@ KLayout deck runs in ``make drc-aud_<unit>``.
 --------------
 
 The checks below were run on 2026-12-22 on the RTL of this tree, on the
-shared 8-core machine with other runs beside them.
+shared 8-core machine with other runs beside them. The ``.ci/run`` row is
+that of the tests of this tree, the others are of the same Aoudad-TM RTL
+with the tests before the egress admission and eager completion cases.
 
 =======================  =================================================
 Make target              Result
 =======================  =================================================
-``.ci/run``              All six targets pass with an empty ``HOME``:
-                         lint, elab, test (185 pass, 19 known issues
-                         fail with their own messages), mutants (53
-                         killed, 7 waived), coverage (Aoudad-TM 99.5% of
-                         lines and 99.1% of branches, Aoudad-RX 99.9% and
-                         99.4%) and formal. A run before it, under the
-                         load of the layout runs, failed only
-                         ``top_close_hold_sta64`` on its 600 s wall-clock
-                         time-out
+``.ci/run``              All six targets pass with an empty ``HOME``,
+                         on a clean clone, in 52 minutes: lint, elab,
+                         test (192 pass, 21 known issues fail with their
+                         own messages), mutants (53 killed, 7 waived),
+                         coverage (Aoudad-TM 99.5% of lines and 99.1% of
+                         branches, Aoudad-RX 99.9% and 99.4%) and formal
 ``make synth``           Met at 2,083 ps by 8 ps in the layout estimate,
                          453,941 cells, 93,657 registers, 717,933 um², 104
                          SRAM and 1,108 register-file macros
