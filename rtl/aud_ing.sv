@@ -55,6 +55,11 @@ module aud_ing
 
   localparam int OUT_DEPTH = 8;
   localparam int OUT_CW = $clog2(OUT_DEPTH + 1);
+  localparam int DATA_SPARE = 3;  // data in stages 0 to 2, drop not yet known
+  localparam int LOSSLESS_SPARE = 2;  // lossless made invalid in stage 0
+  localparam int REL_DEPTH = OUT_DEPTH + DATA_SPARE + LOSSLESS_SPARE;
+  localparam int REL_CW = $clog2(REL_DEPTH + 1);
+  localparam int NEED_W = REL_CW + 1;
   localparam int PEND_W = 5;  // admits not yet seen in i_free_blocks
   localparam int SPAN_W = BLOCKN_W + 1;
   localparam int LIMIT_W = 30;  // 4 * (F - H) * 2^alpha with 6 fraction bits
@@ -67,6 +72,7 @@ module aud_ing
     logic               invalid;
     logic               lossless;
     logic               no_block;  // accepted with no free block in reserve
+    logic               refused;   // invalid at the handshake
     desc_t              desc;
     logic [AC_W-1:0]    ac;
     logic [TS_W-1:0]    ts;
@@ -105,16 +111,20 @@ module aud_ing
   logic               occ_last_r;
   logic  [PEND_W-1:0] pending_r;
   logic  [OUT_CW-1:0] enq_count;
-  logic  [OUT_CW-1:0] rel_count;
+  logic  [REL_CW-1:0] rel_count;
   logic  [OUT_CW-1:0] cnt_count;
   logic  [       2:0] descs_ahead;
-  logic  [OUT_CW-1:0] out_need;
-  logic               out_room;
+  logic               enq_room;
+  logic               cnt_room;
+  logic               rel_room_invalid;
+  logic               rel_room_data;
+  logic               rel_room_lossless;
   logic  [  PEND_W:0] reserved;
   logic               block_room;
   logic               in_lossless;
+  logic               in_enable;
   logic               in_valid;
-  logic               block_wait;
+  logic               queue_room;
   logic               desc_room;
   logic               occ_pick;
   logic               desc_accept;
@@ -122,29 +132,41 @@ module aud_ing
 
   assign init_ok = i_init_done && o_init_done;
 
-  // Every descriptor in flight may still need an output slot and a block.
-  always_comb begin
-    descs_ahead = '0;
-    for (int stage = 0; stage < 4; stage++) begin
-      descs_ahead = descs_ahead + 3'(valid_r[stage] && !op_r[stage].occ);
-    end
-  end
-
-  assign out_need = OUT_CW'(descs_ahead) + 1'b1;
-  assign out_room = enq_count + out_need <= OUT_CW'(OUT_DEPTH)
-      && rel_count + out_need <= OUT_CW'(OUT_DEPTH)
-      && cnt_count + out_need <= OUT_CW'(OUT_DEPTH);
+  // Blocks owed to descriptors in flight
   assign reserved = (PEND_W + 1)'(pending_r) + (PEND_W + 1)'(descs_ahead)
       - (PEND_W + 1)'(valid_r[3] && !op_r[3].occ);
   assign block_room = i_free_blocks > BLOCKN_W'(reserved);
 
-  // Only a valid lossless descriptor waits for a block. Data is dropped and
-  // an invalid descriptor returned without one.
+  // Validity as stage 0 will see it, with this cycle's commit or delete of
+  // the station applied to its enable
+  always_comb begin
+    in_enable = enable_r[desc_in.sta];
+    if (i_sta_wr_valid && i_sta_wr.sta == desc_in.sta) begin
+      in_enable = i_sta_wr.cfg.enable;
+    end
+    if (i_del_valid && i_del_sta == desc_in.sta) begin
+      in_enable = 1'b0;
+    end
+  end
+
   assign in_lossless = desc_in.cls == CLASS_MGMT || desc_in.cls == CLASS_EAPOL;
-  assign in_valid = STAN_W'(desc_in.sta) < i_num_sta && enable_r[desc_in.sta]
+  assign in_valid = STAN_W'(desc_in.sta) < i_num_sta && in_enable
+      && desc_in.cls != CLASS_RSVD
       && desc_in.len != '0 && desc_in.len <= LEN_W'(MPDU_LEN_MAX);
-  assign block_wait = in_lossless && in_valid;
-  assign desc_room = init_ok && out_room && (block_room || !block_wait);
+
+  // Each descriptor waits only for the queues it can use. Only a valid
+  // lossless one waits for a block, because data is dropped without one.
+  always_comb begin
+    if (!in_valid) begin
+      queue_room = rel_room_invalid;
+    end else if (in_lossless) begin
+      queue_room = enq_room && cnt_room && rel_room_lossless && block_room;
+    end else begin
+      queue_room = enq_room && cnt_room && rel_room_data;
+    end
+  end
+
+  assign desc_room = init_ok && queue_room;
 
   // Decrements go first, except right after one while a descriptor waits.
   assign occ_pick = i_occ_valid && !(occ_last_r && i_tvalid && desc_room);
@@ -178,6 +200,7 @@ module aud_ing
     op_in.ac       = tid_to_ac(desc_in.tid);
     op_in.lossless = in_lossless;
     op_in.no_block = !block_room;
+    op_in.refused  = !in_valid;
     if (occ_accept) begin
       op_in.desc.sta = i_occ.queue[QUEUE_W-1:TID_W];
       op_in.desc.tid = i_occ.queue[TID_W-1:0];
@@ -190,11 +213,11 @@ module aud_ing
   assign stage0_queue = {op_r[0].desc.sta, op_r[0].desc.tid};
   // The delete of this cycle is looked at too, so that everything admitted
   // for the station has left stage 3 when the drain count is taken. A
-  // lossless descriptor let in with no block was invalid at its handshake and
-  // stays invalid, should the station or NUM_STA change in between.
+  // descriptor invalid at its handshake stays invalid, should NUM_STA change
+  // in between, because it was taken with room in the release queue only.
   assign stage0_invalid = !op_r[0].occ
       && (STAN_W'(op_r[0].desc.sta) >= i_num_sta || !enable_r[op_r[0].desc.sta]
-          || (op_r[0].lossless && op_r[0].no_block)
+          || op_r[0].refused || (op_r[0].lossless && op_r[0].no_block)
           || (i_del_valid && i_del_sta == op_r[0].desc.sta)
           || op_r[0].desc.cls == CLASS_RSVD || op_r[0].desc.len == '0
           || op_r[0].desc.len > LEN_W'(MPDU_LEN_MAX));
@@ -323,6 +346,8 @@ module aud_ing
   // ==========================================================================
 
   logic                enq_push;
+  logic                rel_push;
+  logic                cnt_push;
   logic                enq_pop;
   logic [FREE_LAG-2:0] handshake_r;
 
@@ -339,14 +364,76 @@ module aud_ing
   end
 
   // ==========================================================================
+  // Output entries owed
+  // ==========================================================================
+
+  // Descriptors in flight are counted for every queue they may still use.
+  // Any stage-0 descriptor counts for the release queue, because a delete or
+  // a NUM_STA write can still make it invalid there, and data counts until
+  // its drop is known in stage 3.
+  logic [       3:0] stage_desc;
+  logic [       3:0] stage_enq;
+  logic [       3:0] stage_rel;
+  logic [       3:0] stage_cnt;
+  logic [       2:0] enq_ahead;
+  logic [       2:0] rel_ahead;
+  logic [       2:0] cnt_ahead;
+  logic [NEED_W-1:0] enq_need;
+  logic [NEED_W-1:0] rel_need;
+  logic [NEED_W-1:0] cnt_need;
+
+  for (genvar stage = 0; stage < 4; stage++) begin : g_stage_desc
+    assign stage_desc[stage] = valid_r[stage] && !op_r[stage].occ;
+  end
+
+  assign stage_enq[0] = stage_desc[0] && !op_r[0].refused;
+  assign stage_rel[0] = stage_desc[0];
+  assign stage_cnt[0] = stage_desc[0] && !op_r[0].refused;
+
+  for (genvar stage = 1; stage < 3; stage++) begin : g_stage_use
+    assign stage_enq[stage] = stage_desc[stage] && !op_r[stage].invalid;
+    assign stage_rel[stage] = stage_desc[stage] && (op_r[stage].invalid || !op_r[stage].lossless);
+    assign stage_cnt[stage] = stage_desc[stage] && !op_r[stage].invalid;
+  end
+
+  assign stage_enq[3] = enq_push;
+  assign stage_rel[3] = rel_push;
+  assign stage_cnt[3] = cnt_push;
+
+  always_comb begin
+    descs_ahead = '0;
+    enq_ahead   = '0;
+    rel_ahead   = '0;
+    cnt_ahead   = '0;
+    for (int stage = 0; stage < 4; stage++) begin
+      descs_ahead = descs_ahead + 3'(stage_desc[stage]);
+      enq_ahead   = enq_ahead + 3'(stage_enq[stage]);
+      rel_ahead   = rel_ahead + 3'(stage_rel[stage]);
+      cnt_ahead   = cnt_ahead + 3'(stage_cnt[stage]);
+    end
+  end
+
+  // Invalid descriptors stop at OUT_DEPTH release entries and data at
+  // DATA_SPARE more. The last LOSSLESS_SPARE entries are kept for lossless
+  // descriptors made invalid in stage 0, so records held at the egress port
+  // never hold a valid lossless descriptor.
+  assign enq_need = NEED_W'(enq_count) + NEED_W'(enq_ahead) + 1'b1;
+  assign rel_need = NEED_W'(rel_count) + NEED_W'(rel_ahead) + 1'b1;
+  assign cnt_need = NEED_W'(cnt_count) + NEED_W'(cnt_ahead) + 1'b1;
+
+  assign enq_room = enq_need <= NEED_W'(OUT_DEPTH);
+  assign cnt_room = cnt_need <= NEED_W'(OUT_DEPTH);
+  assign rel_room_invalid = rel_need <= NEED_W'(OUT_DEPTH);
+  assign rel_room_data = rel_need <= NEED_W'(OUT_DEPTH + DATA_SPARE);
+  assign rel_room_lossless = rel_need <= NEED_W'(REL_DEPTH);
+
+  // ==========================================================================
   // Stage 3, outputs
   // ==========================================================================
 
   enq_t     enq_in;
   cmpl_t    rel_in;
   cnt_evt_t cnt_in;
-  logic     rel_push;
-  logic     cnt_push;
   logic     enq_empty;
   logic     enq_full;
   logic     rel_full;
@@ -398,7 +485,7 @@ module aud_ing
   );
 
   aud_fifo #(
-      .DEPTH(OUT_DEPTH),
+      .DEPTH(REL_DEPTH),
       .WIDTH($bits(cmpl_t))
   ) u_rel_fifo (
       .i_clk  (i_clk),
@@ -548,6 +635,31 @@ module aud_ing
   a_pending_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r <= PEND_W'(OUT_DEPTH + FREE_LAG))
   else $error("aud_ing: pending admit count out of range");
+
+  a_enq_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) enq_push |-> !enq_full || enq_pop)
+  else $error("aud_ing: enqueue pushed while full");
+
+  a_rel_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rel_push |-> !rel_full || (o_rel_valid && i_rel_ready))
+  else $error("aud_ing: release pushed while full");
+
+  a_cnt_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cnt_push |-> !cnt_full || (o_cnt_valid && i_cnt_ready))
+  else $error("aud_ing: counter event pushed while full");
+
+  a_out_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      enq_need <= NEED_W'(OUT_DEPTH + 1) && cnt_need <= NEED_W'(OUT_DEPTH + 1)
+      && rel_need <= NEED_W'(REL_DEPTH + 1))
+  else $error("aud_ing: output entries owed past a queue depth");
+
+  a_refused_invalid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[1] && !op_r[1].occ && op_r[1].refused |-> op_r[1].invalid)
+  else $error("aud_ing: descriptor invalid at its handshake admitted");
 
   a_one_delete :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
