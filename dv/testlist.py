@@ -117,11 +117,7 @@ TESTS += [
     Test("ing_unit_random_init", "aud_ing", ("rtl/aud_ing.f",), ("unit.ing.test_aud_ing",),
          seed=2, random_init=True),
     Test("ing_no_free_block", "aud_ing", ("rtl/aud_ing.f",), ("unit.ing.test_aud_ing_nofree",)),
-    Test("ing_release_held", "aud_ing", ("rtl/aud_ing.f",), ("unit.ing.test_aud_ing_egress",),
-         known_issue="a valid management descriptor with blocks free is held for as long as the "
-                     "release port is, because every descriptor waits for room in all three "
-                     "output queues",
-         known_failure=r"^admitted descriptor held while the release queue was full: "),
+    Test("ing_release_held", "aud_ing", ("rtl/aud_ing.f",), ("unit.ing.test_aud_ing_egress",)),
 ]
 
 TESTS += [
@@ -351,24 +347,9 @@ TESTS += [
 # Interface rules at their limits, one entry per rule group
 # ============================================================================
 
-# The egress hold and admission cases meet the admission wait of the README's known issues
-HELD_LOSSLESS = (r"(?:management|EAPOL) descriptor \d+ taken held over \d+ cycles after its offer"
-                 r" with \d+ fill records waiting, at most \d+ expected")
-
-SPEC_ISSUES = {
-    "egress_hold": dict(
-        known_issue="the ingress holds the valid lossless descriptors behind held egress records, "
-                    "because admission waits for room in all three output queues",
-        known_failure=r"^management descriptor taken "),
-    "egress_admit": dict(
-        known_issue="management and EAPOL descriptors are held at the ingress, with F far above 0, "
-                    "once 10 INVALID and DROPPED records wait at the held egress port",
-        known_failure=rf"^{HELD_LOSSLESS}(?:; {HELD_LOSSLESS})*(?:\n|$)"),
-}
-
 TESTS += [
     top_test(f"top_spec_{group}", "test_top_spec", seed=100 + index, timeout=900,
-             plusargs=(f"+spec={group}",), **SPEC_ISSUES.get(group, {}))
+             plusargs=(f"+spec={group}",))
     for index, group in enumerate(("streams", "limits", "budget", "counters", "retry", "delete",
                                    "stations", "timebase", "validation", "registers", "twt", "bar",
                                    "counter_race", "blocks", "sweep",
