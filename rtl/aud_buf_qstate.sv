@@ -454,7 +454,9 @@ module aud_buf_qstate
       end
 
       // Batch commit. Only the sweep sets the floor, but not in an empty queue,
-      // which a stale peek can open, and a lane that takes frames clears it.
+      // which a stale peek can open. Any other commit that takes frames clears
+      // a floor with a time stamp. An empty floor stays, because no data frame
+      // is then left unmarked for a lane to send and return as a retry.
       QOP_COMMIT: begin
         // Data enqueued during the sweep's read sits behind what it read, at or
         // after the open's time unit
@@ -462,7 +464,7 @@ module aud_buf_qstate
           nxt.floor_valid = 1'b1;
           nxt.floor_none  = s2_op_r.commit.floor_none && !cur.enq_open;
           nxt.floor_ts    = s2_op_r.commit.floor_ts;
-        end else if (cm_retries != '0 || cm_fresh != '0) begin
+        end else if ((cm_retries != '0 || cm_fresh != '0) && !cur.floor_none) begin
           nxt.floor_valid = 1'b0;
         end
         nxt.retries     = cur.retries - COUNT_W'(cm_retries);
