@@ -136,6 +136,7 @@ module aud_agg_sweep
   logic                       e2_open_r;
   logic                       e2_forced_r;
   logic                       e2_pend_r;
+  logic                       e2_marked_r;
   logic                       e2_stall;
   logic                       e2_fire;
   logic                       e2_open;
@@ -154,6 +155,7 @@ module aud_agg_sweep
   visit_state_e               state_r;
   queue_t                     queue_r;
   logic                       forced_r;
+  logic                       marked_r;
   logic                       refused;
   logic         [ LIFE_W-1:0] lifetime_r;
   logic         [   SN_W-1:0] next_sn_r;
@@ -437,6 +439,7 @@ module aud_agg_sweep
       e2_open_r   <= expired_head || overdue_behind || (e1_forced_r && e1_backlog_r);
       e2_forced_r <= e1_forced_r;
       e2_pend_r   <= withheld && !expired_head;
+      e2_marked_r <= e1_floor_valid_r && e1_floor_none_r;
     end
   end
 
@@ -550,6 +553,7 @@ module aud_agg_sweep
     if (state_r == W_IDLE && e2_valid_r && e2_open) begin
       queue_r    <= e2_queue_r;
       forced_r   <= e2_forced_r;
+      marked_r   <= e2_marked_r;
       lifetime_r <= i_ac_cfg[tid_to_ac(e2_queue_r[TID_W-1:0])].lifetime;
       open_tu_r  <= i_now_tu;
     end
@@ -567,6 +571,11 @@ module aud_agg_sweep
   // no longer overdue ends it as well. Overdue frames past the 64 released
   // are read again at every visit, because a later one may be unmarked. An
   // empty snapshot has no last beat, so the info alone ends the scan.
+  //
+  // A queue peeked with an empty floor had every data frame marked, so the
+  // visit stops at the first frame it does not release and leaves the floor
+  // to the queue state. Otherwise a queue of marked runs between management
+  // frames would be read whole once per run.
   assign accept = i_rd_valid && o_rd_ready;
   assign o_rd_ready = (state_r == W_SCAN) && !last_in_r && !stop_r
                     && (!beat_valid_r || !(need_mark && o_mark_valid));
@@ -639,7 +648,7 @@ module aud_agg_sweep
         last_in_r <= 1'b1;
       end
       if (beat_go) begin
-        if (young) begin
+        if (young || (marked_r && !take)) begin
           stop_r <= 1'b1;
         end
         if (take) begin
@@ -682,7 +691,7 @@ module aud_agg_sweep
 
   always_comb begin
     o_commit             = '0;
-    o_commit.floor_valid = 1'b1;
+    o_commit.floor_valid = !marked_r;
     o_commit.floor_none  = !floor_found_r;
     o_commit.floor_ts    = floor_ts_r;
     o_commit.queue       = queue_r;
