@@ -236,10 +236,11 @@ def predict_read(snapshot, ssn, next_sn, win, lifetime, now_tu, budget_first, bu
     return result
 
 
-def predict_sweep(snapshot, lifetime, now_tu):
+def predict_sweep(snapshot, lifetime, now_tu, marked=False):
     """Expired prefix (retries, fresh, last new pointer, count) and pointers to mark.
 
-    The scan ends at the first new data frame that is neither released nor overdue.
+    The scan ends at the first new data frame that is neither released nor overdue,
+    or at the first frame not released when the queue's floor was empty.
     """
     used_retries = used_fresh = last_new = count = 0
     marks = []
@@ -257,6 +258,8 @@ def predict_sweep(snapshot, lifetime, now_tu):
         in_prefix = False
         if is_overdue(frame, lifetime, now_tu) and not frame.expired:
             marks.append(frame.ptr)
+        if marked:
+            break
         if not retry and frame.cls == CLASS_DATA and not is_overdue(frame, lifetime, now_tu):
             break
     return used_retries, used_fresh, last_new, count, marks

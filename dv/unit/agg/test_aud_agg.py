@@ -113,6 +113,7 @@ class Context:
         self.index = 0
         self.presenting = False
         self.sweep = None
+        self.marked = False
 
 
 class Bench:
@@ -617,7 +618,8 @@ class Bench:
         ctx.presenting = False
         if c == SWEEP:
             lifetime = self.ac_cfg[tid_to_ac(index & 7)]["lifetime"]
-            ctx.sweep = predict_sweep(ctx.snapshot, lifetime, self.now_tu)
+            ctx.marked = queue.floor_valid and queue.floor_none
+            ctx.sweep = predict_sweep(ctx.snapshot, lifetime, self.now_tu, ctx.marked)
 
     def apply_commit(self, index, retries, fresh):
         queue = self.queue(index)
@@ -637,8 +639,7 @@ class Bench:
             self.sweep_commit(ctx, commit)
         else:
             self.lane_commit(c, ctx, commit)
-            if commit["retries"] or commit["fresh"]:
-                self.queue(ctx.rd_queue).floor_valid = False
+            self.floor_after_take(ctx.rd_queue, commit)
         self.apply_commit(ctx.rd_queue, commit["retries"], commit["fresh"])
 
     def lane_commit(self, r, ctx, commit):
@@ -708,12 +709,16 @@ class Bench:
             self.error(f"sweep committed with {len(marks)} marks missing")
         self.sweep_frames += count
 
-        # Floor: no data frame left unmarked and not overdue is older
+        # Floor: no data frame left unmarked and not overdue is older. A visit
+        # to a queue with an empty floor leaves the floor to the buffer.
         queue = self.queue(ctx.rd_queue)
         lifetime = self.ac_cfg[tid_to_ac(ctx.rd_queue & 7)]["lifetime"]
         floor_age = (self.now_tu - commit["floor_ts"]) & 0xFFFF
+        self.expect("sweep commit floor", commit["floor_valid"], int(not ctx.marked))
         if not commit["floor_valid"]:
-            self.error("sweep commit without a floor")
+            self.floor_after_take(ctx.rd_queue, commit)
+            self.drop_stale_peeks(ctx.rd_queue)
+            return
         for frame, _ in ctx.snapshot:
             age = (self.now_tu - frame.ts) & 0xFFFF
             if (frame.cls == CLASS_DATA and not frame.expired and age <= lifetime
@@ -723,12 +728,20 @@ class Bench:
         queue.floor_valid = bool(commit["floor_valid"])
         queue.floor_none = bool(commit["floor_none"])
         queue.floor_ts = commit["floor_ts"]
+        self.drop_stale_peeks(ctx.rd_queue)
 
-        # Peeks of the queue taken before the commit do not open it again
-        self.exp_opens = deque(entry for entry in self.exp_opens if entry[0] != ctx.rd_queue)
+    def floor_after_take(self, index, commit):
+        """A commit that takes frames clears a floor with a time stamp."""
+        queue = self.queue(index)
+        if (commit["retries"] or commit["fresh"]) and not queue.floor_none:
+            queue.floor_valid = False
+
+    def drop_stale_peeks(self, queue_index):
+        """Peeks of the queue taken before the commit do not open it again."""
+        self.exp_opens = deque(entry for entry in self.exp_opens if entry[0] != queue_index)
         peeks = deque()
         for due, index, word, (need_open, pend) in self.peeks:
-            if index == ctx.rd_queue:
+            if index == queue_index:
                 need_open = False
             peeks.append((due, index, word, (need_open, pend)))
         self.peeks = peeks

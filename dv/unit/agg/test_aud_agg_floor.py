@@ -64,3 +64,34 @@ async def marked_behind_lossless_head(dut):
     await run_passes(bench, PASSES)
     assert bench.sweep_visits == 2 and bench.marks == 45, \
         f"{bench.sweep_visits} sweep visits, {bench.marks} marks"
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def marked_runs_between_lossless_frames(dut):
+    """Runs of marked frames between management frames are released one run
+    per visit, and each visit reads no further than the frame behind its run."""
+    bench = Bench(dut, seed=33, ready=0.8, sweep=True, num_sta=4)
+    bench.ac_cfg[BEST_EFFORT]["lifetime"] = 1
+    await bench.start()
+    index = 1 << 3 | 0
+    runs, run = 6, 8
+    queue = fill(bench, index, runs * (run + 1), length=(100, 100), age=4)
+    for position in range(0, runs * (run + 1), run + 1):
+        queue.fresh[position].cls = CLASS_MGMT
+    await run_passes(bench, PASSES)
+    assert bench.sweep_visits == 1 and bench.marks == runs * run, \
+        f"{bench.sweep_visits} sweep visits, {bench.marks} marks"
+    assert queue.floor_valid and queue.floor_none
+
+    # Each management head leaves as a lane would send it, then the sweep
+    # releases the marked run behind it
+    reads = []
+    for visit in range(2, runs + 2):
+        queue.fresh.pop(0)
+        await run_passes(bench, PASSES)
+        assert bench.sweep_visits == visit, f"{bench.sweep_visits} sweep visits, {visit} expected"
+        reads.append(bench.visits[-1][1])
+    assert not queue.fresh, f"{len(queue.fresh)} frames left"
+    # The sweep takes one beat ahead of its decision to stop
+    long_reads = [beats for beats in reads if beats > run + 2]
+    assert not long_reads, f"sweep visits read {reads} frames, at most {run + 2} each expected"
