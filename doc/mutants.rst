@@ -273,7 +273,7 @@ design document gives it, and kills it.
      - killed
      -
    * - 20
-     - ``aud_buf_qstate.sv:478``
+     - ``aud_buf_qstate.sv:480``
      - ``swap_add_sub``
      - ``nxt.send.slot  = {1'b0, cm_last_new[SLOT_W-1:0]} + 1'b1;``
      - ``nxt.send.slot  = {1'b0, cm_last_new[SLOT_W-1:0]} - 1'b1;``
@@ -313,7 +313,7 @@ design document gives it, and kills it.
      - waived
      - Equivalent, see section 7
    * - 26
-     - ``aud_agg_sweep.sv:648``
+     - ``aud_agg_sweep.sv:657``
      - ``swap_add_sub``
      - ``used_retries_r <= used_retries_r + 1'b1;``
      - ``used_retries_r <= used_retries_r - 1'b1;``
@@ -353,7 +353,7 @@ design document gives it, and kills it.
      - killed
      -
    * - 33
-     - ``aud_ing.sv:219``
+     - ``aud_ing.sv:242``
      - ``swap_add_sub``
      - ``assign free_wide = (SPAN_W + 1)'(i_free_blocks);``
      - ``assign free_wide = (SPAN_W - 1)'(i_free_blocks);``
@@ -393,7 +393,7 @@ design document gives it, and kills it.
      - killed
      -
    * - 39
-     - ``aud_ing.sv:198``
+     - ``aud_ing.sv:221``
      - ``swap_equality``
      - ``|| (i_del_valid && i_del_sta == op_r[0].desc.sta)``
      - ``|| (i_del_valid && i_del_sta != op_r[0].desc.sta)``
@@ -401,7 +401,7 @@ design document gives it, and kills it.
      - killed
      -
    * - 40
-     - ``aud_ing.sv:382``
+     - ``aud_ing.sv:469``
      - ``off_by_one``
      - ``cnt_in.amount      = MEAS_W'(1);``
      - ``cnt_in.amount      = MEAS_W'(2);``
@@ -417,7 +417,7 @@ design document gives it, and kills it.
      - killed
      -
    * - 43
-     - ``aud_ing.sv:86``
+     - ``aud_ing.sv:92``
      - ``stuck_reset``
      - ``enable_r <= '0;``
      - ``enable_r <= '1;``
