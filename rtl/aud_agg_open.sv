@@ -101,10 +101,12 @@ module aud_agg_open
 
   // The reader open waits for the window open handshake. An earlier snapshot
   // could predate the completion walk that clears busy, and the open would
-  // then succeed on stale counts. A reader open that was asserted is
+  // then succeed on stale counts. The tracker takes every open in the cycle
+  // it is offered, so the handshake is read from the valid alone and the
+  // reader open leaves from registers. A reader open that was asserted is
   // completed even when its candidate is dropped, and the read is then ended
   // by a commit of zero.
-  assign o_rd_open_valid = rd_want_r && !rd_owed_r && (!open_want_r || i_open_ready && o_open_valid);
+  assign o_rd_open_valid = rd_want_r && !rd_owed_r && (!open_want_r || o_open_valid);
   assign o_rd_open_queue = i_queue;
   assign rd_accept = o_rd_open_valid && i_rd_open_ready;
   assign o_read_dropped = i_drop && (rd_mine_r || o_rd_open_valid);
@@ -168,6 +170,10 @@ module aud_agg_open
       o_open_queue
   ))
   else $error("aud_agg_open: open changed before ready");
+
+  a_open_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_open_valid |-> i_open_ready)
+  else $error("aud_agg_open: window open not taken in the cycle it was offered");
 
   a_rd_open_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -66,7 +66,6 @@ module aud_bat_win
     output bar_t [N_RADIO-1:0] o_bar
 );
 
-  localparam int N_EXT = 2 * N_CTX;  // opens, then records
   localparam int WIN_BITS = N_TID * WINC_W;
   localparam int LOCAL_DEPTH = 4;
 
@@ -108,10 +107,16 @@ module aud_bat_win
   logic       [  N_CTX-1:0] rec_local;
   logic       [  N_CTX-1:0] rec_eligible;
   logic                     local_full;
-  logic       [  N_EXT-1:0] ext_request;
-  logic       [        7:0] ext_pick;
-  logic       [  N_EXT-1:0] ext_grant;
-  logic       [        2:0] ext_last_r;
+  logic       [  N_CTX-1:0] rec_pick;
+  logic       [  N_CTX-1:0] rec_grant;
+  logic       [        1:0] rec_last_r;
+  logic       [  N_CTX-1:0] open_accept;
+  logic       [  N_CTX-1:0] open_held_r;
+  queue_t     [  N_CTX-1:0] open_queue_r;
+  logic       [  N_CTX-1:0] open_waiting;
+  logic       [  N_CTX-1:0] open_grant;
+  logic       [        1:0] open_last_r;
+  logic                     open_issue;
   logic                     internal_request;
   logic       [        1:0] match_last_r;
   logic       [N_RADIO-1:0] match_pick;
@@ -132,33 +137,65 @@ module aud_bat_win
       rec_local[c]    = !rec_has_mpdu[c] && (i_rec[c].expired != '0);
       rec_eligible[c] = i_rec_valid[c] && (!rec_local[c] || !local_full);
     end
-    ext_request = {rec_eligible, i_open_valid};
   end
 
-  // Internal operations come first, they are rare and each one holds up a walk
-  // or a radio.
+  // Opens
+  //
+  // An open is taken in the cycle it is offered and issued ahead of every
+  // other operation, so the ready seen by a context is a register. A lane
+  // sends its reader open to the buffer in the cycle its open is taken, and
+  // no busy clear may issue between that cycle and the test-and-set, or the
+  // snapshot could predate the walk that cleared busy. Opens taken together
+  // are held and issued one per cycle.
+  assign o_open_ready = {N_CTX{init_done_r}};
+  assign open_accept  = i_open_valid & o_open_ready;
+  assign open_waiting = open_held_r | open_accept;
+  assign open_grant   = N_CTX'(rr_pick(8'(open_waiting), {1'b0, open_last_r}, N_CTX));
+  assign open_issue   = (open_waiting != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_held_r <= '0;
+      open_last_r <= 2'(N_CTX - 1);
+    end else begin
+      open_held_r <= open_waiting & ~open_grant;
+      if (open_issue) begin
+        open_last_r <= 2'(onehot_index(8'(open_grant)));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < N_CTX; c++) begin
+      if (open_accept[c]) begin
+        open_queue_r[c] <= i_open_queue[c];
+      end
+    end
+  end
+
+  // Internal operations come next, they are rare and each one holds up a
+  // walk or a radio. Records go last.
   assign internal_request = i_end_valid || i_take_valid || (i_match_valid != '0)
                           || (bar_grant != '0);
 
   assign match_pick  = N_RADIO'(rr_pick(8'(i_match_valid), {1'b0, match_last_r}, N_RADIO));
-  assign match_grant = (init_done_r && !i_end_valid && !i_take_valid && bar_grant == '0)
-                     ? match_pick : '0;
-  assign ext_pick    = rr_pick(8'(ext_request), ext_last_r, N_EXT);
-  assign ext_grant   = (init_done_r && !internal_request) ? ext_pick[N_EXT-1:0] : '0;
+  assign match_grant = (init_done_r && !open_issue && !i_end_valid && !i_take_valid
+                        && bar_grant == '0) ? match_pick : '0;
+  assign rec_pick    = N_CTX'(rr_pick(8'(rec_eligible), {1'b0, rec_last_r}, N_CTX));
+  assign rec_grant   = (init_done_r && !open_issue && !internal_request) ? rec_pick : '0;
 
-  assign o_end_grant   = init_done_r && i_end_valid;
-  assign o_take_grant  = init_done_r && !i_end_valid && i_take_valid;
+  assign o_end_grant   = init_done_r && !open_issue && i_end_valid;
+  assign o_take_grant  = init_done_r && !open_issue && !i_end_valid && i_take_valid;
   assign o_match_grant = match_grant;
-  assign o_open_ready  = ext_grant[N_CTX-1:0];
-  assign o_rec_ready   = ext_grant[N_EXT-1:N_CTX];
+  assign o_rec_ready   = rec_grant;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ext_last_r   <= 3'(N_EXT - 1);
+      rec_last_r   <= 2'(N_CTX - 1);
       match_last_r <= 2'(N_RADIO - 1);
     end else begin
-      if (ext_grant != '0) begin
-        ext_last_r <= onehot_index(8'(ext_grant));
+      if (rec_grant != '0) begin
+        rec_last_r <= 2'(onehot_index(8'(rec_grant)));
       end
       if (match_grant != '0) begin
         match_last_r <= 2'(onehot_index(8'(match_grant)));
@@ -182,8 +219,7 @@ module aud_bat_win
       lane_open_r <= '0;
       o_lane_end  <= '0;
     end else begin
-      lane_open_r <= (lane_open_r | (o_open_ready[N_RADIO-1:0] & i_open_valid[N_RADIO-1:0]))
-                   & ~lane_end;
+      lane_open_r <= (lane_open_r | open_accept[N_RADIO-1:0]) & ~lane_end;
       o_lane_end  <= lane_end;
     end
   end
@@ -196,7 +232,16 @@ module aud_bat_win
     local_push = 1'b0;
     local_job  = '0;
 
-    if (o_end_grant) begin
+    if (open_issue) begin
+      for (int c = 0; c < N_CTX; c++) begin
+        if (open_grant[c]) begin
+          s0_valid  = 1'b1;
+          s0.op     = OP_OPEN;
+          s0.source = 2'(c);
+          s0.queue  = open_held_r[c] ? open_queue_r[c] : i_open_queue[c];
+        end
+      end
+    end else if (o_end_grant) begin
       s0_valid = 1'b1;
       s0.op    = OP_END;
       s0.queue = i_end.queue;
@@ -224,13 +269,7 @@ module aud_bat_win
         end
       end
       for (int c = 0; c < N_CTX; c++) begin
-        if (ext_grant[c]) begin
-          s0_valid  = 1'b1;
-          s0.op     = OP_OPEN;
-          s0.source = 2'(c);
-          s0.queue  = i_open_queue[c];
-        end
-        if (ext_grant[N_CTX+c]) begin
+        if (rec_grant[c]) begin
           s0.source = 2'(c);
           s0.queue  = i_rec[c].queue;
           s0.rec    = i_rec[c];
@@ -604,7 +643,7 @@ module aud_bat_win
 
   always_comb begin
     bar_grant = '0;
-    if (init_done_r && !i_end_valid && !i_take_valid && !end_ahead) begin
+    if (init_done_r && !open_issue && !i_end_valid && !i_take_valid && !end_ahead) begin
       for (int r = N_RADIO - 1; r >= 0; r--) begin
         if (bar_request[r]) begin
           bar_grant = N_RADIO'(1) << r;
@@ -780,9 +819,18 @@ module aud_bat_win
 
   a_one_issue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {o_end_grant, o_take_grant, bar_grant, o_match_grant, o_open_ready, o_rec_ready}
+      {o_end_grant, o_take_grant, bar_grant, o_match_grant, open_grant, o_rec_ready}
   ))
   else $error("aud_bat_win: two operations issued in one cycle");
+
+  a_open_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      open_waiting != '0 |-> s0_valid && s0.op == OP_OPEN && $onehot(open_grant))
+  else $error("aud_bat_win: operation issued ahead of a taken open");
+
+  a_open_held_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (open_held_r & i_open_valid) == '0)
+  else $error("aud_bat_win: open offered while the context's last one is held");
 
   a_bar_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (bar_push & bar_full) == '0 && $onehot0(
