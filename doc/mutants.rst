@@ -209,7 +209,7 @@ design document gives it, and kills it.
      - killed
      -
    * - 5
-     - ``aud_bat_win.sv:203``
+     - ``aud_bat_win.sv:248``
      - ``invert_condition``
      - ``end else if (o_take_grant) begin``
      - ``end else if (!(o_take_grant)) begin``
@@ -225,7 +225,7 @@ design document gives it, and kills it.
      - killed
      -
    * - 7
-     - ``aud_bat_win.sv:90``
+     - ``aud_bat_win.sv:89``
      - ``invert_condition``
      - ``if (!i_rst_n) begin``
      - ``if (!(!i_rst_n)) begin``

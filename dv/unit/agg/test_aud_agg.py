@@ -342,7 +342,8 @@ class Bench:
         rd_ready = info_valid = info_data = beat_valid = beat_data = 0
         commit_ready = rec_ready = 0
         for c, ctx in enumerate(self.ctx):
-            if self.chance(self.ready):
+            # The tracker takes a lane's open in the cycle it is offered
+            if c < N_RADIO or self.chance(self.ready):
                 open_ready |= 1 << c
             if self.chance(self.ready):
                 rd_ready |= 1 << c
@@ -593,6 +594,8 @@ class Bench:
                 self.error(f"lane {c} reader open with no candidate")
                 return
             self.expect(f"lane {c} reader queue", index, attempt.queue)
+            if attempt.open_ok is None:
+                self.error(f"lane {c} reader open ahead of its window open")
             ctx.attempt = attempt
             attempt.request.reads += 1
         else:

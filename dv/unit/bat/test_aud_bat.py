@@ -86,7 +86,7 @@ class Bench:
         self.errors = [0] * N_RADIO
         self.exp_del_done = 0
         self.del_done = 0
-        self.counts = dict(released=0, walks=0, opens=0, ing=0, bars=0)
+        self.counts = dict(released=0, walks=0, opens=0, ing=0, bars=0, opens_beside=0)
         self.radio_bars = [0] * N_RADIO
 
         # Agents
@@ -202,13 +202,13 @@ class Bench:
                 current["delay"] -= 1
                 continue
             if current["kind"] == "open":
+                if current.get("at_walk_end"):
+                    continue
                 open_valid |= 1 << ctx
                 open_queues[ctx] = current["queue"]
             else:
                 rec_valid |= 1 << ctx
                 records[ctx] = pack(BATCH_REC, current["rec"])
-        inputs["i_open_valid"] = open_valid
-        inputs["i_open_queue"] = pack_array(open_queues, 13)
         inputs["i_rec_valid"] = rec_valid
         inputs["i_rec"] = pack_array(records, width(BATCH_REC))
 
@@ -252,6 +252,17 @@ class Bench:
                 else:
                     inputs["i_walk_done"] = 1
         inputs["i_dec_ready"] = int(self.chance(self.ready["dec"]))
+
+        # Opens held for the cycle in which a walk ends
+        for ctx in range(N_CTX):
+            current = self.ctx_current[ctx]
+            if (inputs["i_walk_done"] and current is not None and current["kind"] == "open"
+                    and current.get("at_walk_end") and not current["delay"]):
+                current["at_walk_end"] = False
+                open_valid |= 1 << ctx
+                open_queues[ctx] = current["queue"]
+        inputs["i_open_valid"] = open_valid
+        inputs["i_open_queue"] = pack_array(open_queues, 13)
 
         # Sinks
         inputs["i_egr_tready"] = int(self.chance(self.ready["egr"]))
@@ -305,8 +316,14 @@ class Bench:
                     rsp = unpack(OPEN_RSP, bits_of(rsp_word, ctx * 26, 26))
                     self.open_response(ctx, bool(ok_bits >> ctx & 1), rsp)
 
+        # Every open is taken in the cycle it is offered, whatever else asks
         if inputs["i_open_valid"]:
             ready = int(dut.o_open_ready.value) & inputs["i_open_valid"]
+            assert ready == inputs["i_open_valid"], \
+                f"cycle {self.cycle}: opens {inputs['i_open_valid']:#x} offered, {ready:#x} taken"
+            if (inputs["i_walk_done"] or inputs["i_rec_valid"]
+                    or inputs["i_open_valid"] & (inputs["i_open_valid"] - 1)):
+                self.counts["opens_beside"] += 1
             for ctx in range(N_CTX):
                 if ready >> ctx & 1:
                     self.ctx_open_wait[ctx] = self.ctx_current[ctx]
@@ -411,8 +428,10 @@ class Bench:
         window = self.window(queue)
         wanted = not window.busy and sta not in self.deleting
         assert ok == wanted, f"cycle {self.cycle}: open of {queue:#x} gave {ok}, {wanted} expected"
+        # A failed open may read the entry ahead of a walk end that the model
+        # has applied, and its window fields are not used.
         code = self.win_codes.get(sta, 0) >> (2 * tid) & 3
-        assert rsp == {"ssn": window.ssn, "next_sn": window.next_sn, "win": code}, \
+        assert not ok or rsp == {"ssn": window.ssn, "next_sn": window.next_sn, "win": code}, \
             f"open of {queue:#x}: {rsp} != ssn {window.ssn} next {window.next_sn} win {code}"
         if ok:
             window.busy = True
@@ -554,9 +573,10 @@ class Bench:
     # Stimulus
     # ------------------------------------------------------------------------
 
-    async def open(self, ctx, queue):
+    async def open(self, ctx, queue, at_walk_end=False):
         future = Future()
-        self.ctx_actions[ctx].append({"kind": "open", "queue": queue, "future": future})
+        self.ctx_actions[ctx].append({"kind": "open", "queue": queue, "future": future,
+                                      "at_walk_end": at_walk_end})
         return await future.wait()
 
     async def send_record(self, ctx, rec):
@@ -763,6 +783,39 @@ async def complete_and_window(dut):
     await bench.wait_clear(queue)
     await bench.batch(1, queue)
     await bench.wait_clear(queue)
+    await bench.settle()
+    bench.report()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def open_beside_walk_end(dut):
+    """Opens offered with a walk end are taken at once and issued ahead of it."""
+    bench = await make_bench(dut, 19)
+    rng = bench.rng
+    bench.ready["walk"] = 1.0
+    for round_index in range(6):
+        radio = round_index % N_RADIO
+        queue = queue_of(90 + round_index, 2)
+        other = queue_of(120 + round_index, 5)
+        bench.enqueue(queue, 12)
+        batch = await bench.batch(radio, queue, fresh=12)
+        bench.complete(radio, batch, acked=lost(batch["sent"], rng, 0.3))
+
+        # Two contexts open with the walk end: one the queue being cleared,
+        # which is still busy, and one another queue, which is free.
+        same = cocotb.start_soon(bench.open((radio + 1) % N_CTX, queue, at_walk_end=True))
+        free = cocotb.start_soon(bench.open((radio + 2) % N_CTX, other, at_walk_end=True))
+        ok_same, _ = await same
+        ok_free, _ = await free
+        assert not ok_same, f"open of {queue:#x} beside its walk end succeeded"
+        assert ok_free, f"open of {other:#x} beside a walk end failed"
+        await bench.wait_clear(queue)
+        holder = (radio + 2) % N_CTX
+        await bench.send_record(holder, {"queue": other,
+                                         "radio": holder if holder < N_RADIO else 0,
+                                         "sweep": int(holder == N_RADIO)})
+        await bench.wait_clear(other)
+    assert bench.counts["opens_beside"] >= 6, bench.counts
     await bench.settle()
     bench.report()
 
