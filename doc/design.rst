@@ -173,9 +173,27 @@ completed locally at once: the expired slots of a sweep record are released
 by a walk and busy is cleared. Records from lanes carry no expired slots. Otherwise the record waits for the radio's completion, which must carry
 the record's tag on the record's radio.
 
+Once its reset sweep has finished, ``aud_bat`` takes every open in the cycle it
+is offered, and its open ready is a register. Opens are issued into the window
+pipeline ahead of every other operation. When several contexts open in the same
+cycle, one is issued at once and the others are held and issued in the
+following cycles, in round-robin order. The other operations wait meanwhile,
+and are then issued in the order walk end, flush take, BlockAckReq pop,
+completion lookup and batch record.
+
+A context sends its reader open to the buffer in the cycle its window open is
+taken or later, never before. Busy is cleared only after the walk end is
+visible in the buffer (section 2.4), and no busy clear is issued between the
+open handshake and the test-and-set, so the snapshot of a successful open
+always includes the walk that cleared busy. A snapshot taken earlier could
+predate that walk, and the read would then run on stale counts. A lane sends
+its reader open in the same cycle as its window open, so the two run in
+parallel (section 4). The lane does not wait for the open ready to do so,
+which keeps the reader open a function of registers of ``aud_agg``.
+
 A lane records its batch after the commit in ``aud_buf``, and its completion can
 be looked up before that. The window pipeline keeps one flag per lane, set when
-the lane's open is granted and cleared when its record is granted or its open
+the lane's open is taken and cleared when its record is granted or its open
 fails, and pulses ``lane_end`` when it clears. A lookup carries the flag of its
 radio as it was at issue. A miss with the flag set holds the completion in
 ``aud_bat_rx`` until a ``lane_end`` of that radio has come after the issue, and
