@@ -106,10 +106,8 @@ TESTS += [
     Test("agg_unit", "aud_agg", ("rtl/aud_agg.f",), ("unit.agg.test_aud_agg",), timeout=600),
     Test("agg_unit_random_init", "aud_agg", ("rtl/aud_agg.f",), ("unit.agg.test_aud_agg",),
          seed=2, random_init=True, timeout=600),
-    Test("agg_sweep_lossless_head", "aud_agg", ("rtl/aud_agg.f",), ("unit.agg.test_aud_agg_floor",),
-         known_issue="a sweep visit to a queue of marked runs between management frames reads the "
-                     "whole queue past the run it releases",
-         known_failure=r"^sweep visits read \[[\d, ]+\] frames, at most \d+ each expected"),
+    Test("agg_sweep_lossless_head", "aud_agg", ("rtl/aud_agg.f",),
+         ("unit.agg.test_aud_agg_floor",)),
 ]
 
 # ============================================================================
