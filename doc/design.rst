@@ -281,12 +281,12 @@ frames, so no data frame kept behind that one is older. When there is none, the
 floor is marked empty and the next data frame enqueued sets it, or it takes the
 time unit of the open when data was enqueued during the read. A lane's commit
 that takes frames clears a floor with a time stamp, and so does an enqueue
-behind a lone head or into an empty queue. An empty floor stays when frames
-are taken, because a lane never sends a marked frame, so no data frame can
-come back unmarked as a retry. The sweep can open an empty queue on a peek answered
-before a flush or a walk end emptied it, and its commit then sets no floor, so
-the state of an empty queue stays all zero. A floor therefore lasts only while
-its head stays, and with ``LIFETIME`` set it is renewed at a pass once it is
+behind a lone head or into an empty queue. An empty floor stays when a lane
+takes frames, because a lane never sends a marked frame and no data frame can
+come back unmarked as a retry. The sweep can open an empty queue on a peek
+answered before a flush or a walk end emptied it, and its commit then sets no
+floor, so the state of an empty queue stays all zero. A floor therefore lasts
+only while its head stays, and with ``LIFETIME`` set it is renewed at a pass once it is
 older than ``LIFETIME``, well before the 16-bit time stamp wraps. A floor left
 while ``LIFETIME`` was zero is not renewed, and once ``LIFETIME`` is set again
 it can delay the marks behind that head by up to one wrap (about 67 seconds). Peeks
@@ -321,10 +321,10 @@ overdue, because new frames are in admission order. A marked frame past the
 released prefix therefore ends the read too once it is no longer overdue
 (after ``LIFETIME`` was raised or cleared). A visit to a queue whose peek
 showed an empty floor has nothing to mark, so its read stops at the first
-frame it does not release, and its commit leaves the floor to the queue
-state. A queue of marked runs between management frames is then read one run
-per visit. Otherwise an overdue marked frame behind the 64 released ones is
-read again at every visit until it reaches the head. A waiting peek takes the next
+frame it does not release and its commit leaves the floor to the queue state.
+A queue of marked runs between management frames is then read one run per
+visit. Otherwise an overdue marked frame behind the 64 released ones is read
+again at every visit until it reaches the head. A waiting peek takes the next
 grant of the queue-state pipeline after one cycle, so a pass over ``NUM_STA``
 stations takes at most 16 x ``NUM_STA`` cycles, and 8 x ``NUM_STA`` when the
 pipeline is otherwise idle, plus up to two cycles per posted or forced peek,
@@ -703,39 +703,35 @@ Outside these conditions the close has no fixed bound.
 Egress backpressure stalls only the sources of completion records: the
 admission of invalid descriptors and of data, which may be dropped, and the
 completion walk. A stalled walk holds the busy flag of its queue, so lanes
-skip that queue and keep serving others. A valid lossless descriptor waits
-only while no block is free, or while the enqueue path is full. Free blocks always return
-once completions are taken, because releases never need a new block: the
-walk compacts in place. A radio that stops accepting MPDU beats stalls only
-its own lane.
+skip that queue and keep serving others. Free blocks always return once
+completions are taken, because releases never need a new block: the walk
+compacts in place. A radio that stops accepting MPDU beats stalls only its own
+lane.
 
 Admission in ``aud_ing`` runs in four stages: validation and occupancy read
 (stage 0), threshold (stage 1), decision (stage 2) and the output queues
-(stage 3). Each descriptor is taken when every output queue it can use has
-room for it and for every descriptor in stages 0 to 3 that may still use that
-queue. Validity is judged at the handshake with the station commit or delete of
-that cycle applied, as stage 0 sees it. What each kind of descriptor waits
-for is listed in the table below.
+(stage 3). A descriptor is taken when every output queue it can use has room
+for it and for the descriptors in stages 0 to 3 that may still use that queue.
+These counts are taken from registers. Validity is judged at the handshake with
+the station commit or delete of that cycle applied, and a descriptor found
+invalid there stays invalid. The queues that each kind of descriptor waits for
+are listed in the table below.
 
-=========================  ===============================  ===============
-Descriptor at the ingress  Waits for                        Release entries
-=========================  ===============================  ===============
+=========================  ===============================  ========================
+Descriptor at the ingress  Waits for                        Release entries at most
+=========================  ===============================  ========================
 Invalid                    release queue                    8
 Valid data                 enqueue, counter, release queue  11
 Valid lossless             enqueue, counter, a free block   13
-=========================  ===============================  ===============
+=========================  ===============================  ========================
 
 The enqueue and counter queues hold 8 entries and the release queue 13. The
-last column is the limit on release entries taken and owed, the descriptor's
-own included. A descriptor invalid at its handshake stays invalid, should
-``NUM_STA`` change before stage 0. Valid data may still be dropped in stage 2,
-so it keeps a release entry until stage 3. A valid lossless descriptor needs a
-release entry only when a delete or a ``NUM_STA`` write makes it invalid in
-stage 0, so every descriptor in stage 0 counts for the release queue. Records
-held at the egress port therefore stall invalid descriptors first and data
-three entries later, and they stall a valid lossless descriptor only while
-records of lossless descriptors made invalid in stage 0 fill the last two
-entries.
+last column limits the release entries taken and owed, the descriptor's own
+included. Data owes a release entry until stage 3, where its drop is known. A
+valid lossless descriptor owes one only while it is in stage 0, where a delete
+or a ``NUM_STA`` write can still make it invalid. Held egress records therefore
+stop a valid lossless descriptor only when two such descriptors made invalid
+in stage 0 hold the last two entries.
 
 The busy flag of a queue is always released. A batch with MPDUs releases it at
 its completion, which the radio must return. A batch without MPDUs is completed

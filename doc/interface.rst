@@ -453,13 +453,13 @@ station-TID (queued, outstanding and retry descriptors not yet returned), and
   ``Q < 4 x (F - H) x 2^a`` (rounded down), and is otherwise returned with status
   ``DROPPED`` (tail drop) and counted in the station's dropped counter.
 * A management or EAPOL descriptor forms the lossless class. It is admitted when
-  ``F > 0``, whatever ``Q`` and ``H``. When ``F`` is 0 the ingress holds
-  ``o_ing_tready`` low until a block is free. It is never dropped. A data
-  descriptor or an invalid one is never held for a block.
-* A valid lossless descriptor is held only while ``F`` is 0 or while earlier
-  admitted descriptors wait to be written into the buffer. Completion records
-  held at the egress port may hold data and invalid descriptors, which can
-  return at once with a record of their own, but never a valid lossless one.
+  ``F > 0``, whatever ``Q`` and ``H``, and is never dropped. The ingress holds
+  a valid lossless descriptor (``o_ing_tready`` low) only while ``F`` is 0 or
+  while earlier admitted descriptors wait to be written into the buffer or
+  counted. A data descriptor or an invalid one is never held for a block.
+* Completion records held at the egress port may hold data and invalid
+  descriptors, which return with a record of their own, but never a valid
+  lossless one.
 
 Admission decides one descriptor per cycle, and the ingress takes at most one
 descriptor every two cycles. ``F`` is reduced by one for every
