@@ -99,13 +99,13 @@ module aud_agg_open
   // Reader
   // ==========================================================================
 
-  // The reader open waits for the window open handshake. An earlier snapshot
-  // could predate the completion walk that clears busy, and the open would
-  // then succeed on stale counts. The tracker takes every open in the cycle
-  // it is offered, so the handshake is read from the valid alone and the
-  // reader open leaves from registers. A reader open that was asserted is
-  // completed even when its candidate is dropped, and the read is then ended
-  // by a commit of zero.
+  // The reader open goes out no earlier than the window open handshake,
+  // because an earlier snapshot could predate the walk that clears busy. The
+  // tracker takes every open in the cycle it is offered, so the valid alone
+  // marks the handshake and the reader open leaves from registers.
+  //
+  // A reader open that was asserted is completed even when its candidate is
+  // dropped, and the read is then ended by a commit of zero.
   assign o_rd_open_valid = rd_want_r && !rd_owed_r && (!open_want_r || o_open_valid);
   assign o_rd_open_queue = i_queue;
   assign rd_accept = o_rd_open_valid && i_rd_open_ready;

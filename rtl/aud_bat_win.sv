@@ -141,12 +141,12 @@ module aud_bat_win
 
   // Opens
   //
-  // An open is taken in the cycle it is offered and issued ahead of every
-  // other operation, so the ready seen by a context is a register. A lane
-  // sends its reader open to the buffer in the cycle its open is taken, and
-  // no busy clear may issue between that cycle and the test-and-set, or the
-  // snapshot could predate the walk that cleared busy. Opens taken together
-  // are held and issued one per cycle.
+  // Every open is taken in the cycle it is offered, so the ready is a
+  // register. Opens issue ahead of every other operation because a lane's
+  // reader open goes out with its window open, and no busy clear may issue
+  // between that cycle and the test-and-set.
+  //
+  // Opens taken together are held and issued one per cycle.
   assign o_open_ready = {N_CTX{init_done_r}};
   assign open_accept  = i_open_valid & o_open_ready;
   assign open_waiting = open_held_r | open_accept;
