@@ -821,6 +821,45 @@ async def open_beside_walk_end(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def opens_of_every_context_beside_walk_end(dut):
+    """Four opens offered with a walk end are all issued ahead of it."""
+    bench = await make_bench(dut, 29)
+    rng = bench.rng
+    bench.ready["walk"] = 1.0
+    for round_index in range(2 * N_CTX):
+        radio = round_index % N_RADIO
+        queue = queue_of(60 + round_index, 4)
+        bench.enqueue(queue, 10)
+        batch = await bench.batch(radio, queue, fresh=10)
+        bench.complete(radio, batch, acked=lost(batch["sent"], rng, 0.2))
+
+        # The open of the queue being cleared moves through every place of the
+        # round robin, and fails even when it is held for three cycles.
+        cleared = round_index % N_CTX
+        others = {ctx: queue_of(140 + N_CTX * round_index + ctx, 6)
+                  for ctx in range(N_CTX) if ctx != cleared}
+        tasks = {ctx: cocotb.start_soon(bench.open(ctx, others.get(ctx, queue),
+                                                   at_walk_end=True))
+                 for ctx in range(N_CTX)}
+        for ctx, task in tasks.items():
+            ok, _ = await task
+            if ctx == cleared:
+                assert not ok, f"open of {queue:#x} by context {ctx} beside its walk end succeeded"
+            else:
+                assert ok, f"open of {others[ctx]:#x} by context {ctx} beside a walk end failed"
+        await bench.wait_clear(queue)
+
+        for ctx, other in others.items():
+            await bench.send_record(ctx, {"queue": other,
+                                          "radio": ctx if ctx < N_RADIO else 0,
+                                          "sweep": int(ctx == N_RADIO)})
+            await bench.wait_clear(other)
+    assert bench.counts["opens_beside"] >= 2 * N_CTX, bench.counts
+    await bench.settle()
+    bench.report()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def sn_wrap(dut):
     """SN wrap from 4095 to 0 under a 1,024 window with losses on both sides."""
     bench = await make_bench(dut, 12)
