@@ -175,21 +175,19 @@ the record's tag on the record's radio.
 
 Once its reset sweep has finished, ``aud_bat`` takes every open in the cycle it
 is offered, and its open ready is a register. Opens are issued into the window
-pipeline ahead of every other operation. When several contexts open in the same
-cycle, one is issued at once and the others are held and issued in the
-following cycles, in round-robin order. The other operations wait meanwhile,
-and are then issued in the order walk end, flush take, BlockAckReq pop,
-completion lookup and batch record.
+pipeline ahead of every other operation. Opens taken in the same cycle are
+issued one per cycle in round-robin order, the first at once and the others
+from holding registers. The other operations are then issued in the order walk
+end, flush take, BlockAckReq pop, completion lookup and batch record, and the
+records of the four contexts take turns.
 
-A context sends its reader open to the buffer in the cycle its window open is
-taken or later, never before. Busy is cleared only after the walk end is
-visible in the buffer (section 2.4), and no busy clear is issued between the
-open handshake and the test-and-set, so the snapshot of a successful open
-always includes the walk that cleared busy. A snapshot taken earlier could
-predate that walk, and the read would then run on stale counts. A lane sends
-its reader open in the same cycle as its window open, so the two run in
-parallel (section 4). The lane does not wait for the open ready to do so,
-which keeps the reader open a function of registers of ``aud_agg``.
+A context sends its reader open to the buffer no earlier than the cycle in
+which its window open is taken. A lane offers both in the same cycle, and its
+reader open is a function of registers of ``aud_agg`` alone. Because no busy
+clear is issued between the open handshake and the test-and-set, the snapshot
+of a successful open always includes the walk that cleared busy (section 2.4).
+An earlier snapshot could predate that walk, and the read would then run on
+stale counts.
 
 A lane records its batch after the commit in ``aud_buf``, and its completion can
 be looked up before that. The window pipeline keeps one flag per lane, set when
