@@ -73,8 +73,7 @@ package aud_buf_pkg;
     QOP_OPEN   = 3'd1,
     QOP_COMMIT = 3'd2,
     QOP_WSTART = 3'd3,
-    QOP_WEND   = 3'd4,
-    QOP_PEEK   = 3'd5
+    QOP_WEND   = 3'd4
   } qop_e;
 
   // End of a completion walk, as seen by the walk

@@ -67,20 +67,14 @@ module aud_buf_qstate
     output qevt_t o_qevt
 );
 
-  localparam int N_REQ = 2 * N_CTX + 4;
+  localparam int N_REQ = 2 * N_CTX + 3;
   localparam int REQ_W = $clog2(N_REQ);
   localparam int REQ_ENQ = 0;
   localparam int REQ_OPEN = 1;
   localparam int REQ_COMMIT = 1 + N_CTX;
   localparam int REQ_WSTART = 1 + 2 * N_CTX;
   localparam int REQ_WEND = 2 + 2 * N_CTX;
-  localparam int REQ_PEEK = 3 + 2 * N_CTX;
   localparam int HISTORY = 3;
-
-  // A peek that has waited one cycle takes the next grant. The aging sweep
-  // must finish a pass within the scheduler's lead time, and enqueues still
-  // get every other cycle, twice their target rate.
-  localparam logic [2:0] PEEK_WAIT = 3'd1;
 
   // ==========================================================================
   // Reset sweep
@@ -112,8 +106,6 @@ module aud_buf_qstate
   logic [REQ_W-1:0] last_grant_r;
   logic [REQ_W-1:0] pick;
   logic             pick_valid;
-  logic [      2:0] peek_wait_r;
-  logic             peek_urgent;
   qop_t             op_in;
 
   always_comb begin
@@ -123,33 +115,27 @@ module aud_buf_qstate
     request[REQ_COMMIT+:N_CTX] = i_commit_valid;
     request[REQ_WSTART]        = i_wstart_valid;
     request[REQ_WEND]          = i_wend_valid;
-    request[REQ_PEEK]          = i_peek_valid;
     if (!init_done_r) begin
       request = '0;
     end
   end
 
-  assign peek_urgent = request[REQ_PEEK] && (peek_wait_r == PEEK_WAIT);
-
-  // Round robin over the other ports, starting after the last grant. The
-  // peek is left out of the round and takes a cycle no other port wants.
+  // Round robin, starting after the last grant. Peeks have their own read
+  // port and take no grant.
   always_comb begin
-    pick       = REQ_W'(REQ_PEEK);
-    pick_valid = peek_urgent;
-    for (int index = 0; index < REQ_PEEK; index++) begin
+    pick       = '0;
+    pick_valid = 1'b0;
+    for (int index = 0; index < N_REQ; index++) begin
       if (!pick_valid && request[index] && REQ_W'(index) > last_grant_r) begin
         pick       = REQ_W'(index);
         pick_valid = 1'b1;
       end
     end
-    for (int index = 0; index < REQ_PEEK; index++) begin
+    for (int index = 0; index < N_REQ; index++) begin
       if (!pick_valid && request[index]) begin
         pick       = REQ_W'(index);
         pick_valid = 1'b1;
       end
-    end
-    if (!pick_valid && request[REQ_PEEK]) begin
-      pick_valid = 1'b1;
     end
   end
 
@@ -160,23 +146,11 @@ module aud_buf_qstate
     end
   end
 
-  // A peek grant leaves the pointer alone. Moving it to the peek would
-  // restart the round at the enqueue port every other cycle, and an enqueue
-  // burst would then starve opens, commits and walks.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       last_grant_r <= '0;
-    end else if (pick_valid && pick != REQ_W'(REQ_PEEK)) begin
+    end else if (pick_valid) begin
       last_grant_r <= pick;
-    end
-  end
-
-  // Peek wait
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !request[REQ_PEEK] || grant[REQ_PEEK]) begin
-      peek_wait_r <= '0;
-    end else begin
-      peek_wait_r <= peek_wait_r + 1'b1;
     end
   end
 
@@ -185,7 +159,7 @@ module aud_buf_qstate
   assign o_commit_ready = grant[REQ_COMMIT+:N_CTX];
   assign o_wstart_ready = grant[REQ_WSTART];
   assign o_wend_ready   = grant[REQ_WEND];
-  assign o_peek_ready   = grant[REQ_PEEK];
+  assign o_peek_ready   = init_done_r;
 
   // Operation record
   always_comb begin
@@ -216,10 +190,6 @@ module aud_buf_qstate
       op_in.kind  = QOP_WEND;
       op_in.queue = i_wend_queue;
       op_in.wend  = i_wend;
-    end
-    if (grant[REQ_PEEK]) begin
-      op_in.kind  = QOP_PEEK;
-      op_in.queue = i_peek_queue;
     end
   end
 
@@ -314,6 +284,95 @@ module aud_buf_qstate
     if (s3_valid_r && s3_queue_r == s2_op_r.queue) begin
       cur = s3_state_r;
     end
+  end
+
+  // ==========================================================================
+  // Peek read port
+  // ==========================================================================
+
+  // A copy of the peek fields serves the aging sweep without a grant. The read
+  // is issued one cycle after the peek is taken, so that forwarding from the
+  // same three writes orders it after the operation granted in its cycle, as
+  // the sweep counts it.
+  localparam int PEEK_BITS = $bits(peek_t);
+
+  logic   peek_take;
+  logic   peek1_valid_r;
+  queue_t peek1_queue_r;
+  logic   peek2_valid_r;
+  queue_t peek2_queue_r;
+  logic   peek3_valid_r;
+  queue_t peek3_queue_r;
+  peek_t  peek_rdata;
+  peek_t  peek_cur;
+  logic   peek4_valid_r;
+  peek_t  peek4_data_r;
+
+  // The peek shows only some of the state's fields.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic peek_t peek_of(input qstate_t state);
+    peek_t view;
+    view.floor_valid = state.floor_valid;
+    view.floor_none  = state.floor_none;
+    view.floor_ts    = state.floor_ts;
+    view.retries     = state.retries;
+    view.fresh       = state.fresh;
+    view.retry_head  = state.retry_head;
+    view.send_head   = state.send_head;
+    return view;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign peek_take = init_done_r && i_peek_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      peek1_valid_r <= 1'b0;
+      peek2_valid_r <= 1'b0;
+      peek3_valid_r <= 1'b0;
+      peek4_valid_r <= 1'b0;
+    end else begin
+      peek1_valid_r <= peek_take;
+      peek2_valid_r <= peek1_valid_r;
+      peek3_valid_r <= peek2_valid_r;
+      peek4_valid_r <= peek3_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    peek1_queue_r <= i_peek_queue;
+    peek2_queue_r <= peek1_queue_r;
+    peek3_queue_r <= peek2_queue_r;
+  end
+
+  aud_ram_1r1w #(
+      .DEPTH(N_QUEUE),
+      .WIDTH(PEEK_BITS)
+  ) u_peek (
+      .i_clk    (i_clk),
+      .i_rd_en  (peek1_valid_r),
+      .i_rd_addr(peek1_queue_r),
+      .o_rd_data(peek_rdata),
+      .i_wr_en  (ram_wr_en),
+      .i_wr_addr(ram_wr_addr),
+      .i_wr_data(peek_of(ram_wr_data))
+  );
+
+  // Writes of the operations granted up to the peek's cycle
+  always_comb begin
+    peek_cur = peek_rdata;
+    for (int age = HISTORY - 2; age >= 0; age--) begin
+      if (hist_valid_r[age] && hist_queue_r[age] == peek3_queue_r) begin
+        peek_cur = peek_of(hist_state_r[age]);
+      end
+    end
+    if (s3_valid_r && s3_queue_r == peek3_queue_r) begin
+      peek_cur = peek_of(s3_state_r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    peek4_data_r <= peek_cur;
   end
 
   // ==========================================================================
@@ -551,7 +610,6 @@ module aud_buf_qstate
   wend_rsp_t s3_wend_rsp_r;
   logic s3_qevt_r;
   qevt_t s3_qevt_data_r;
-  peek_t s3_peek_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -581,15 +639,6 @@ module aud_buf_qstate
     s3_link_next_r <= i_alloc_block;
     s3_wend_rsp_r <= wend_rsp;
     s3_qevt_data_r <= '{queue: s2_op_r.queue, backlog: !empty_after, head: head_after};
-    s3_peek_r <= '{
-        floor_valid: cur.floor_valid,
-        floor_none: cur.floor_none,
-        floor_ts: cur.floor_ts,
-        retries: cur.retries,
-        fresh: cur.fresh,
-        retry_head: cur.retry_head,
-        send_head: cur.send_head
-    };
   end
 
   assign o_slot_wr_valid    = s3_slot_wr_r;
@@ -606,8 +655,8 @@ module aud_buf_qstate
   assign o_wend_rsp_valid   = s3_valid_r && s3_kind_r == QOP_WEND;
   assign o_wend_rsp         = s3_wend_rsp_r;
 
-  assign o_peek_valid       = s3_valid_r && s3_kind_r == QOP_PEEK;
-  assign o_peek             = s3_peek_r;
+  assign o_peek_valid       = peek4_valid_r;
+  assign o_peek             = peek4_data_r;
 
   assign o_qevt_valid       = s3_qevt_r;
   assign o_qevt             = s3_qevt_data_r;
@@ -693,9 +742,9 @@ module aud_buf_qstate
       s2_commit && s2_op_r.beyond && cm_fresh != '0 && nxt.fresh != '0
       |-> !late_wait_r[s2_op_r.ctx] && late_queue_r[s2_op_r.ctx] == s2_op_r.queue);
 
-  // Peek granted within 2 cycles
-  a_peek_wait :
-  assert property (@(posedge i_clk) !i_rst_n || peek_wait_r <= PEEK_WAIT);
+  // Peeks taken only after the reset sweep
+  a_peek_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) peek1_valid_r |-> init_done_r);
 
   // --------------------------------------------------------------------------
   // Stored state invariants, each one expression for the property checker
