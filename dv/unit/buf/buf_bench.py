@@ -21,7 +21,8 @@ CLOCK_NS = 2
 # Cycles from the grant of a queue-state operation to its event, peek result
 # and written state
 QSTATE_LATENCY = 3
-PEEK_GRANT_LIMIT = 2
+PEEK_GRANT_LIMIT = 1
+PEEK_LATENCY = 4
 
 
 def known_bits(value, lanes, width):
@@ -338,7 +339,7 @@ class Peeker:
         wait = bench.cycle - self.since + 1
         assert wait <= PEEK_GRANT_LIMIT, f"peek of queue {self.driving} granted after {wait} cycles"
         self.longest = max(self.longest, wait)
-        bench.log_op("peek", self.driving, bench.head_key(self.driving))
+        bench.peek_taken = self.driving
         self.done += 1
         self.driving = None
 
@@ -364,6 +365,8 @@ class Bench:
         self.walker = Walker(self)
         self.peeker = Peeker(self)
         self.expect = {}
+        self.peek_expect = {}
+        self.peek_taken = None
         self.ops = 0
         self.qevts = 0
         self.qevt_last = {}
@@ -403,15 +406,29 @@ class Bench:
         self.expect[due] = (kind, queue, must, state.view(), state.live() > 0)
         self.ops += 1
 
+    def log_peek(self, queue):
+        """Expect a peek taken this cycle to show every operation granted up to it."""
+        state = self.model.queue(queue)
+        self.peek_expect[self.cycle + PEEK_LATENCY] = (queue, state.view())
+
+    def check_peek(self):
+        dut = self.dut
+        entry = self.peek_expect.pop(self.cycle, None)
+        peek = int(dut.o_peek_valid.value)
+        assert peek == int(entry is not None), f"peek valid {peek}, expected {entry}"
+        if entry is not None:
+            queue, view = entry
+            value, unknown = value_and_unknown(dut.o_peek)
+            self.check_view(f"peek of queue {queue}", unpack_peek(value), unpack_peek(unknown),
+                            view)
+
     def check_qstate(self):
         """Event, peek result and written head records of the operation granted three cycles ago."""
         dut = self.dut
         entry = self.expect.pop(self.cycle, None)
         event = int(dut.o_qevt_valid.value)
-        peek = int(dut.o_peek_valid.value)
         if entry is None:
             assert not event, "queue event with no operation that changes a queue"
-            assert not peek, "peek result with no peek"
             return
         kind, queue, must, (retries, fresh, retry_head, send_head), live = entry
         backlog = int(retries + fresh > 0)
@@ -438,11 +455,6 @@ class Bench:
         if not live:
             assert value == 0 and unknown == 0, \
                 f"{kind} of queue {queue}: empty queue stored as {value:#x}, unknown {unknown:#x}"
-        assert peek == int(kind == "peek"), f"{kind} of queue {queue}: peek valid {peek}"
-        if peek:
-            value, unknown = value_and_unknown(dut.o_peek)
-            self.check_view(f"peek of queue {queue}", unpack_peek(value), unpack_peek(unknown),
-                            (retries, fresh, retry_head, send_head))
 
     @staticmethod
     def check_view(what, got, unknown, expected):
@@ -467,6 +479,8 @@ class Bench:
         self.walker = Walker(self)
         self.peeker = Peeker(self)
         self.expect = {}
+        self.peek_expect = {}
+        self.peek_taken = None
         self.qevt_last = {}
         self.driven = {}
         dut.i_rst_n.value = 0
@@ -513,6 +527,7 @@ class Bench:
                     assert self.ctxs[ctx].state == "info", f"ctx {ctx} info while idle"
                     self.ctxs[ctx].on_info(*unpack_info(info, ctx))
         self.check_qstate()
+        self.check_peek()
         if int(dut.o_walk_done.value):
             self.walker.on_done()
 
@@ -577,6 +592,9 @@ class Bench:
             self.walker.on_beat(*unpack_wbeat(int(dut.o_wbeat.value)))
         if self.walker.driving_dec is not None and int(dut.o_dec_ready.value):
             self.walker.on_decision()
+        if self.peek_taken is not None:
+            self.log_peek(self.peek_taken)
+            self.peek_taken = None
 
     async def run(self, cycles):
         for _ in range(cycles):

@@ -279,3 +279,44 @@ async def test_peek_starvation(dut):
     dut._log.info("peeks: %d, longest wait %d cycles", bench.peeker.done, bench.peeker.longest)
     assert bench.peeker.done > 50
     await bench.drain()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_enqueue_rate_beside_peeks(dut):
+    """Enqueues beside a peek in every cycle: every cycle alone, and 0.25 per cycle or more
+    beside three lanes opening, committing and walking short batches."""
+    bench = await start(dut, 89)
+    queues = list(range(40, 48))
+    bench.enq.rate = 1.0
+    for queue in queues:
+        bench.enq.add(queue, 250)
+    bench.peeker.queues = queues
+    bench.peeker.rate = 1.0
+
+    # Enqueues and peeks only
+    await bench.run(20)
+    start_cycle, start_count = bench.cycle, bench.enq.accepted
+    await bench.run(400)
+    alone = (bench.enq.accepted - start_count) / (bench.cycle - start_cycle)
+
+    # Lanes on the same queues
+    start_cycle, start_count = bench.cycle, bench.enq.accepted
+    for round_index in range(40):
+        for agent in bench.ctxs[:SWEEP]:
+            if agent.state == "idle":
+                candidates = [q for q in queues if q not in bench.busy]
+                agent.ready_rate = 1.0
+                agent.start(bench.rng.choice(candidates), consume=bench.rng.randint(0, 3),
+                            extra=0)
+        await bench.run(20)
+    beside = (bench.enq.accepted - start_count) / (bench.cycle - start_cycle)
+    walks = bench.walker.done
+
+    bench.peeker.rate = 0.0
+    dut._log.info("enqueues per cycle: %.3f alone, %.3f beside %d walks; %d peeks, longest wait"
+                  " %d cycles", alone, beside, walks, bench.peeker.done, bench.peeker.longest)
+    assert alone >= 0.95, f"{alone:.3f} enqueues per cycle beside peeks alone"
+    assert beside >= 0.25, f"{beside:.3f} enqueues per cycle beside peeks and lanes"
+    await bench.settle()
+    bench.check_blocks()
+    await bench.drain()
