@@ -252,8 +252,10 @@ only the deficit value. Both are in ``AIR_W`` units.
 
 The aging sweep reads a queue's state through ``peek``, which returns the
 unsent retry and new counts and the time stamp and class of the first retry
-and of the frame at the send pointer. A peek is an operation of the queue-state
-pipeline, ordered with the other operations of the queue. The sweep opens a
+and of the frame at the send pointer. A peek takes no grant of the queue-state
+pipeline. It reads a copy of the peek fields, written with the state, one cycle
+after it is taken, and the pipeline's forwarding orders it after the operation
+granted in that cycle. The sweep opens a
 queue in ``aud_bat`` only when a peek shows something to release or mark.
 
 A head frame counts as withheld when it is a data frame, its AC's
@@ -322,10 +324,9 @@ showed an empty floor has nothing to mark, so its read stops at the first
 frame it does not release and its commit leaves the floor to the queue state.
 A queue of marked runs between management frames is then read one run per
 visit. Otherwise an overdue marked frame behind the 64 released ones is read
-again at every visit until it reaches the head. A waiting peek takes the next
-grant of the queue-state pipeline after one cycle, so a pass over ``NUM_STA``
-stations takes at most 16 x ``NUM_STA`` cycles, and 8 x ``NUM_STA`` when the
-pipeline is otherwise idle, plus up to two cycles per posted or forced peek,
+again at every visit until it reaches the head. A peek is taken in the cycle
+it is offered, so a pass over ``NUM_STA`` stations takes 8 x ``NUM_STA``
+cycles, plus up to two cycles per posted or forced peek,
 at most one of them per queue of the pass, and about 13 + F cycles per queue
 opened, where F is the number of frames read. A lane judges
 expiry against the time it latched when it accepted the request. Its station
@@ -349,7 +350,7 @@ must therefore take no more than four beats beyond its last committed one. A
 commit that takes its whole snapshot leaves in front the first frame enqueued
 after the open. The pipeline keeps that frame's stamp and class per context as
 the enqueue passes, so an enqueue landing behind such a batch needs no slot
-read. A peek is answered 3 cycles after its grant.
+read. A peek is answered 4 cycles after it is taken.
 
 2.10 Arithmetic
 ---------------
