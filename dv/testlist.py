@@ -354,6 +354,14 @@ TESTS += [
              plusargs=("+stress=bar_after_delete",)),
 ]
 
+# Radios asking whenever they may, with completions overlapping, each phase
+# drained to the bound written in the test
+TESTS += [
+    top_test(f"top_stress_eager_drain_seed{index}", "test_top_eager_drain", seed=170 + index,
+             timeout=420)
+    for index in range(1, 4)
+]
+
 # ============================================================================
 # Interface rules at their limits, one entry per rule group
 # ============================================================================
