@@ -277,8 +277,8 @@ Completion 20,000 cycles ahead of its record    ``bat_unit`` (``record_held_back
                                                 ``bat_mutants``
                                                 (``record_trails_completion``)
 Failed completion behind a walk held by egress  ``top_stress_held_walk``
-Completions overlapping behind radios that      ``top_stress_eager_drain_seed1``,
-ask whenever they may, then a bounded drain     ``top_stress_eager_drain_seed2``,
+Overlapped completions, then a bounded drain    ``top_stress_eager_drain_seed1``,
+                                                ``top_stress_eager_drain_seed2``,
                                                 ``top_stress_eager_drain_seed3``
 Two lanes skipping marked heads close together  ``agg_unit``
                                                 (``test_sweep_skip_pair``)
