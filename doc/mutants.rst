@@ -273,7 +273,7 @@ design document gives it, and kills it.
      - killed
      -
    * - 20
-     - ``aud_buf_qstate.sv:480``
+     - ``aud_buf_qstate.sv:539``
      - ``swap_add_sub``
      - ``nxt.send.slot  = {1'b0, cm_last_new[SLOT_W-1:0]} + 1'b1;``
      - ``nxt.send.slot  = {1'b0, cm_last_new[SLOT_W-1:0]} - 1'b1;``
