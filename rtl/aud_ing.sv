@@ -415,8 +415,8 @@ module aud_ing
 
   // Invalid descriptors stop at OUT_DEPTH release entries and data at
   // DATA_SPARE more. The last LOSSLESS_SPARE entries are kept for lossless
-  // descriptors made invalid in stage 0, so records held at the egress port
-  // never hold a valid lossless descriptor.
+  // descriptors made invalid in stage 0. Once both are used while the egress
+  // port holds every record, a valid lossless descriptor waits too.
   assign enq_need = NEED_W'(enq_count) + NEED_W'(enq_ahead) + 1'b1;
   assign rel_need = NEED_W'(rel_count) + NEED_W'(rel_ahead) + 1'b1;
   assign cnt_need = NEED_W'(cnt_count) + NEED_W'(cnt_ahead) + 1'b1;
