@@ -282,8 +282,9 @@ floor is marked empty and the next data frame enqueued sets it, or it takes the
 time unit of the open when data was enqueued during the read. A lane's commit
 that takes frames clears a floor with a time stamp, and so does an enqueue
 behind a lone head or into an empty queue. An empty floor stays when a lane
-takes frames, because a lane never sends a marked frame and no data frame can
-come back unmarked as a retry. The sweep can open an empty queue on a peek
+takes frames, because a lane never sends a marked frame. Frames that were
+outstanding when the floor was set can come back unmarked as retries behind a
+lossless retry head, and they are then marked once that head has been sent. The sweep can open an empty queue on a peek
 answered before a flush or a walk end emptied it, and its commit then sets no
 floor, so the state of an empty queue stays all zero. A floor therefore lasts
 only while its head stays, and with ``LIFETIME`` set it is renewed at a pass once it is
@@ -415,6 +416,11 @@ arrays are listed below.
      - Queue state, 8,192 entries
      - 1R1W
      - Read-modify-write pipeline with three stages of forwarding
+   * - aud_buf
+     - Peek copy, 8,192 x 86
+     - 1R1W
+     - Floor, counts and heads of each queue for the aging sweep's peeks,
+       written with the queue state
    * - aud_ing
      - Occupancy, 8,192 x 17
      - 1R1W
