@@ -155,11 +155,13 @@ module aud_ing
       && desc_in.len != '0 && desc_in.len <= LEN_W'(MPDU_LEN_MAX);
 
   // Each descriptor waits only for the queues it can use. Only a valid
-  // lossless one waits for a block, because data is dropped without one.
+  // lossless one waits for a block, because data is dropped without one. An
+  // idle bus takes the data case, so that ready never follows the data of a
+  // cycle without a descriptor.
   always_comb begin
-    if (!in_valid) begin
+    if (i_tvalid && !in_valid) begin
       queue_room = rel_room_invalid;
-    end else if (in_lossless) begin
+    end else if (i_tvalid && in_lossless) begin
       queue_room = enq_room && cnt_room && rel_room_lossless && block_room;
     end else begin
       queue_room = enq_room && cnt_room && rel_room_data;
