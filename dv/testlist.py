@@ -165,15 +165,9 @@ TESTS += [
     top_test("top_target_throughput", "test_top_targets", seed=51, timeout=1800,
              plusargs=("+target=throughput",)),
     top_test("top_target_throughput_eager", "test_top_targets", seed=56, timeout=1800,
-             plusargs=("+target=throughput_eager",),
-             known_issue="114.1 M/s admitted and 118.3 M/s completed: one completion walk at a "
-                         "time does not keep up with radios that ask whenever they may",
-             known_failure=r"^required 0\.25 per cycle less 4: "),
+             plusargs=("+target=throughput_eager",)),
     top_test("top_target_throughput_eager_acs", "test_top_targets", seed=57, timeout=1800,
-             plusargs=("+target=throughput_eager_acs",),
-             known_issue="110.7 M/s admitted and 119.3 M/s completed with radios asking on random "
-                         "ACs whenever they may",
-             known_failure=r"^required 0\.25 per cycle less 4: "),
+             plusargs=("+target=throughput_eager_acs",)),
     top_test("top_target_batch", "test_top_targets", seed=52, timeout=900,
              plusargs=("+target=batch",)),
     top_test("top_target_fairness", "test_top_targets", seed=53, timeout=900,
@@ -182,7 +176,7 @@ TESTS += [
              plusargs=("+target=airtime",)),
     top_test("top_target_fairness_deploy", "test_top_targets", seed=55, timeout=7200,
              plusargs=("+target=fairness_deploy",),
-             known_issue="a station's airtime share off by 119% of its weighted share",
+             known_issue="a station's airtime share off by 15.5% of its weighted share",
              known_failure=r"^airtime share of station \d+ off by "),
 ]
 
@@ -190,12 +184,10 @@ TESTS += [
     top_test("top_plan_cases", "test_top_plan_cases", seed=61, timeout=900,
              plusargs=("+plan=main",)),
     top_test("top_plan_cases_fairness", "test_top_plan_cases", seed=62, timeout=600,
-             plusargs=("+plan=fairness",),
-             known_issue="a station's airtime share off by 8.6% at extreme rates",
-             known_failure=r"^airtime share of station \d+ off by "),
+             plusargs=("+plan=fairness",)),
     top_test("top_plan_latency", "test_top_latency", seed=61, timeout=3600,
-             known_issue="first MPDU up to 108 cycles (twt_group_end) and 41 to 44 cycles in three "
-                         "more cases",
+             known_issue="first MPDU up to 85 cycles (twt_group_end), 43 cycles "
+                         "(busy_by_other_radio) and 42 cycles (request_after_swap)",
              known_failure=LATE),
 ]
 
@@ -206,25 +198,23 @@ TESTS += [
 TESTS += [
     top_test("top_sched_scale", "test_top_sched", seed=81, timeout=3600,
              plusargs=("+sched=scale",),
-             known_issue="first MPDU up to 101 cycles after the request, while a wave of sleep "
+             known_issue="first MPDU up to 92 cycles after the request, while a wave of sleep "
                          "commits clears the front of ring (0, BE)",
              known_failure=LATE),
     top_test("top_sched_rv01", "test_top_sched", seed=82, timeout=2400,
              plusargs=("+sched=rv01",),
-             known_issue="station 3 off by +132%: the cut station's TIDs wait for their "
+             known_issue="station 1 off by +40%: the cut station's TIDs wait for their "
                          "completions and other stations take its share",
              known_failure=SHARE),
     top_test("top_sched_out_at_close", "test_top_sched", seed=87, timeout=1200,
              plusargs=("+sched=outclose",),
-             known_issue="station 1 off by +231%: the cut station's TIDs wait for completions held"
+             known_issue="station 1 off by +230%: the cut station's TIDs wait for completions held"
                          " 300 to 400 cycles and station 1 takes its share",
              known_failure=SHARE),
     top_test("top_sched_rv02", "test_top_sched", seed=83, timeout=2400,
              plusargs=("+sched=rv02",),
-             known_issue="first MPDU up to 42 cycles, and radio 1 takes the shared stations too "
-                         "rarely",
-             known_failure=r"^(radio 1 took the shared stations too rarely: |\d+ first MPDUs "
-                           r"later than 40 cycles)"),
+             known_issue="first MPDU up to 41 cycles",
+             known_failure=LATE),
     top_test("top_sched_rv04", "test_top_sched", seed=84, timeout=1800,
              plusargs=("+sched=rv04",)),
     top_test("top_sched_rv05", "test_top_sched", seed=85, timeout=1800,
@@ -277,8 +267,8 @@ TESTS += [
 TESTS += [
     top_test("top_fair_deploy_burst", "test_top_fair", seed=89, timeout=1200,
              plusargs=("+fair=burst",),
-             known_issue="station 1 off by +93%: fast stations run out of queued frames and lose "
-                         "their deficit, as section 7.2 allows",
+             known_issue="station 7 off by -5.7% with requests back to back at deployment frame "
+                         "lengths",
              known_failure=SHARE),
     top_test("top_fair_deploy_paced", "test_top_fair", seed=90, timeout=2400,
              plusargs=("+fair=paced",)),
@@ -290,8 +280,8 @@ TESTS += [
 
 DEFECT_ISSUES = {
     "eager_completions": dict(
-        known_issue="561 of 593 completions not taken within 500 cycles of being offered, "
-                    "the longest after 2,174 cycles: one completion walk at a time falls "
+        known_issue="604 of 647 completions not taken within 500 cycles of being offered, "
+                    "the longest after 1,942 cycles: one completion walk at a time falls "
                     "behind three radios",
         known_failure=r"^\d+ of \d+ completions not taken within 500 cycles of being offered"),
     "eager_completions_1024": dict(
