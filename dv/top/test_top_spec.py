@@ -12,8 +12,8 @@ from cocotbext.axi import AxiStreamFrame
 
 from model.aud_model import APB_SLACK, RELEASING, RETURNED, StationConfig
 from model.records import (BE, BK, CLASS_RSVD, DATA, DROPPED, EAPOL, FLUSHED, INVALID, MGMT,
-                           NO_STATION, OK, RETRY_LIMIT, STATUS_NAME, TID_TO_AC, TXOP_SHORT, VI,
-                           VO, BarRequest, Completion, mpdu_cost)
+                           N_BLOCK, NO_STATION, OK, RETRY_LIMIT, STATUS_NAME, TID_TO_AC,
+                           TXOP_SHORT, VI, VO, BarRequest, Completion, mpdu_cost)
 from tb import regs
 from tb.env import INIT_CYCLES, start_env
 from tb.radio import MEASURED_MAX
@@ -2410,6 +2410,7 @@ WAIT_INVALID = 15       # below NUM_STA and never enabled
 WAIT_CODE    = 4000
 WAIT_TRIALS  = 11
 WAIT_HOLD    = 300      # cycles the port stays held after the last first offer
+WAIT_FREE    = 128      # cycles from a drain until FREE_BLOCKS reads N_BLOCK
 RATE_BOUND   = 64
 
 
@@ -2422,6 +2423,18 @@ async def hold_after_offers(env, watch, descs):
             return
 
 
+async def wait_all_free(env, what):
+    """Wait until every block reads free again after a drain."""
+    start_cycle = env.cycle
+    free = await env.free_blocks()
+    while free != N_BLOCK:
+        if env.cycle - start_cycle > WAIT_FREE:
+            raise AssertionError(f"FREE_BLOCKS {free} before {what}, {WAIT_FREE} cycles after"
+                                 f" the drain")
+        await env.cycles(4)
+        free = await env.free_blocks()
+
+
 @spec_test("egress_mgmt_wait")
 async def egress_mgmt_wait(dut):
     """A management descriptor offered behind k INVALID descriptors, k = 1 to 11.
@@ -2431,10 +2444,10 @@ async def egress_mgmt_wait(dut):
     admission. With nothing admitted since the last drain the enqueue path
     is empty, so nothing but the ingress pace may hold it back. The INVALID
     descriptors of station 15 produce records, and their sources may stall
-    behind the held port, so an INVALID descriptor may be held. The
-    management descriptor is offered in the cycle after the last INVALID
-    one is taken, and it must be taken within TAKE_CYCLES of that offer in
-    every trial.
+    behind the held port, so an INVALID descriptor may be held. Each trial
+    starts with every block free. The management descriptor is offered in
+    the cycle after the last INVALID one is taken, and it must be taken
+    within TAKE_CYCLES of that offer in every trial.
     """
     env = await start(dut, watchdog_cycles=400000)
     watch = IngressWatch(env)
@@ -2449,7 +2462,8 @@ async def egress_mgmt_wait(dut):
 
     for count in range(1, WAIT_TRIALS + 1):
 
-        # Trial with the port held
+        # Trial with the port held and every block free
+        await wait_all_free(env, f"trial {count}")
         await egress.hold()
         invalid = [env.descriptor(WAIT_INVALID, 0, 100) for _ in range(count)]
         mgmt = env.descriptor(WAIT_STA, 0, 100, MGMT)
@@ -2471,9 +2485,13 @@ async def egress_mgmt_wait(dut):
 
         offered = watch.offered[mgmt.cookie]
         wait = watch.taken[mgmt.cookie] - offered
-        rows.append((f"trial {count:2d}", f"{taken} of {count} INVALID taken in the hold,"
-                     f" management offered at {offered}, taken at {watch.taken[mgmt.cookie]}"
-                     f" (wait {wait}), port released at {released}"))
+        last_invalid = watch.taken[invalid[-1].cookie]
+        rows.append((f"trial {count:2d}", f"{taken} of {count} INVALID taken in the hold, last"
+                     f" at {last_invalid}, management offered at {offered}, taken at"
+                     f" {watch.taken[mgmt.cookie]} (wait {wait}), port released at {released}"))
+        if offered != last_invalid + 1:
+            problems.append(f"management descriptor of trial {count} offered at {offered}, not"
+                            f" in the cycle after the last INVALID one was taken ({last_invalid})")
         if wait > TAKE_CYCLES:
             problems.append(f"management descriptor of trial {count} taken {wait} cycles after"
                             f" its offer with {taken} INVALID records waiting, at most"
