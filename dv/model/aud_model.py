@@ -379,6 +379,7 @@ class Model:
         self.bars_seen = []          # (radio, sta, tid, ssn, cycle)
         self.open_completions = deque()  # (batch, failed, cycle) before their walk
         self.owing_walks = []        # walks with records still to leave the egress port
+        self.flushes = {}            # station -> flush walk of its running delete
         self.irq_must = 0
         self.irq_may = 0
         self.parked = []
@@ -1549,6 +1550,14 @@ class Model:
             if frame.desc.sta == sta and frame.state in (QUEUED, RETRY):
                 frame.expect.add(FLUSHED)
 
+        # Completions accepted during the delete wait behind its flush walks,
+        # which run at the pace of the egress port. The single count stands
+        # for the FLUSHED records, known only when the delete is done.
+        flush = Walk([])
+        flush.pending = 1
+        self.owing_walks.append(flush)
+        self.flushes[sta] = flush
+
     def delete_done(self, sta, cycle):
         entry = self.deletes.get(sta)
         if entry is None or entry[1] is not None:
@@ -1556,6 +1565,7 @@ class Model:
         entry[1] = cycle
         self.irq_must |= IRQ_DEL_DONE
         self.irq_may |= IRQ_DEL_DONE
+        flush = self.flushes.pop(sta, None)
         for frame in self.frames.values():
             if frame.desc.sta != sta:
                 continue
@@ -1566,6 +1576,14 @@ class Model:
                 frame.state = RELEASING
                 frame.expect = frame.expect | {FLUSHED} | frame.tentative
                 self._recount(frame)
+                if flush is not None and frame.walk is None:
+                    frame.walk = flush
+                    flush.pending += 1
+        if flush is not None:
+            flush.pending -= 1
+            if not flush.pending:
+                flush.finish(cycle)
+                self.owing_walks.remove(flush)
         for tid in range(8):
             queue = self.queue(sta, tid)
             queue.bar_owed = []
