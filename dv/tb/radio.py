@@ -58,6 +58,7 @@ class Radio:
         self.configure()
         self.queued = 0
         self.tasks = []
+        self.loop = None
         self.running = False
         self.pending = 0
         self.outstanding = []
@@ -93,6 +94,7 @@ class Radio:
         for task in self.tasks:
             task.cancel()
         self.tasks = []
+        self.loop = None
         self.running = False
         self.pending = 0
         self.outstanding = []
@@ -199,9 +201,14 @@ class Radio:
                 await Timer(2 * self.rng.randint(low, high) + 2, unit="ns")
 
     def start(self):
+        # A loop stopped by clearing running can still wait on its last request.
+        # It is resumed instead of started twice, because two loops would share
+        # one handshake and stamp the next batch with the previous request cycle.
         if not self.running:
             self.running = True
-            self.tasks.append(cocotb.start_soon(self.run()))
+            if self.loop is None or self.loop.done():
+                self.loop = cocotb.start_soon(self.run())
+                self.tasks.append(self.loop)
 
     async def stop(self):
         self.running = False
