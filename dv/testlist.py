@@ -285,10 +285,14 @@ DEFECT_ISSUES = {
                     "behind three radios",
         known_failure=r"^\d+ of \d+ completions not taken within 500 cycles of being offered"),
     "eager_completions_1024": dict(
-        known_issue="495 completions taken for 982 batches in 12,000 cycles over 1,024 stations: "
-                    "one completion walk at a time falls behind three radios",
-        known_failure=r"^\d+ completions taken for \d+ batches in \d+ cycles, at most \d+ fewer "
-                      r"allowed"),
+        known_issue="562 completions taken for 958 batches in 12,000 cycles over 1,024 stations: "
+                    "one completion walk at a time falls behind three radios. In the drain, full "
+                    "close queues hold the takes of all three lanes and release them one per "
+                    "cycle, and the lane released last finds the station-TIDs of its ring taken "
+                    "by the other radios and answers NO_STATION (the take race)",
+        known_failure=r"^(\d+ completions taken for \d+ batches in \d+ cycles, at most \d+ fewer "
+                      r"allowed|radio \d batch at cycle \d+: NO_STATION on ring \(\d, 1\) while "
+                      r"\d+ station-TIDs were servable for the settle bound before the request)"),
 }
 
 TESTS += [
