@@ -8,18 +8,18 @@
 # margin of 104.2 ps. The minimum delays of syn/aud_top.sdc stand.
 
 # Inputs
-set_input_delay -max   454.3 -clock clk_in [get_ports i_init_done]
+set_input_delay -max   487.8 -clock clk_in [get_ports i_init_done]
 set_input_delay -max   202.4 -clock clk_in [get_ports i_op]
 set_input_delay -max   209.9 -clock clk_in [get_ports i_op_valid]
-set_input_delay -max   213.7 -clock clk_in [get_ports i_overhead]
+set_input_delay -max   213.5 -clock clk_in [get_ports i_overhead]
 set_input_delay -max   526.1 -clock clk_in [get_ports i_rate]
 set_input_delay -max   524.3 -clock clk_in [get_ports i_rate_valid]
-set_input_delay -max  1247.7 -clock clk_in [get_ports i_rst_n]
+set_input_delay -max  1180.8 -clock clk_in [get_ports i_rst_n]
 set_input_delay -max  1013.2 -clock clk_in [get_ports i_tab_rd_sta]
 set_input_delay -max  1095.8 -clock clk_in [get_ports i_tab_rd_valid]
 
 # Outputs
-set_output_delay -max  1121.1 -clock clk_out [get_ports o_init_done]
+set_output_delay -max  1139.5 -clock clk_out [get_ports o_init_done]
 set_output_delay -max   406.2 -clock clk_out [get_ports o_op_ready]
 set_output_delay -max   257.7 -clock clk_out [get_ports o_rate_err]
 set_output_delay -max   520.8 -clock clk_out [get_ports o_rate_ready]
