@@ -500,8 +500,7 @@ Entry                          Sections        Rules and expected values
                                                descriptors at ``F`` far above 0. Each
                                                management and EAPOL descriptor is taken
                                                within 2 cycles. The wait of admitted data is
-                                               reported and not judged. Known issue, see the
-                                               README
+                                               reported and not judged
 ``top_spec_egress_counters``   4.3, 10.5       Counter snapshots and clears race the
                                                increments of descriptors taken while the port
                                                is held. Each snapshot holds every event more
@@ -526,7 +525,7 @@ Entry                          Sections        Rules and expected values
                                                of ``top_spec_egress_hold``, because it is
                                                valid, a block is free and the enqueue path
                                                is empty. An ``INVALID`` descriptor may be
-                                               held. Known issue
+                                               held
 ``top_spec_twt``               7.6, 8.3        No batch before a start in the future, first
                                                batch within 8 x ``NUM_STA`` + 64 cycles of each
                                                start, none from the lead end to the next start,
