@@ -2,7 +2,7 @@
 
 This repository holds two blocks of a three-radio Wi-Fi 7 access point, each
 with its own top level, package, register map, specification and tests:
-Aoudad-TM, the transmit traffic manager (version 1.0), and Aoudad-RX, the
+Aoudad-TM, the transmit traffic manager (version 1.1), and Aoudad-RX, the
 receive reorder engine, which is still in development and is described in its
 own section below. The two share only the FIFO and RAM wrappers
 (`aud_fifo`, `aud_ram_sp`, `aud_ram_1r1w`), and each builds and tests without
@@ -106,11 +106,10 @@ this release and what was not.
 
 ## Release
 
-The last release is version 1.0 (`VERSION` reads 0x0001_0000). This tree
-reads 0x0001_0001 for release 1.1, which carries the mends listed in
-`doc/release.rst` and has been laid out and checked as recorded there. It is
-not cut, because the layout of `aud_agg` misses the clock on the reader open
-(known issues). A release is cut from a commit on which `.ci/run` and the release
+The present release is version 1.1 (`VERSION` reads 0x0001_0001), cut from
+this tree. It holds the RTL of release 1.0 (0x0001_0000) with the mends listed
+in `doc/release.rst`, section 1.2, and was laid out and checked as recorded
+there. A release is cut from a commit on which `.ci/run` and the release
 checks above pass, `make budgets` first and its port delays committed:
 
 ```
@@ -128,27 +127,29 @@ target clock.
 
 | Quantity | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Enqueue and dequeue rate, 1,024 stations all served in the window, buffer 91% to 94% full, 10% loss | 120 M/s each | 120.0 M/s enqueue (every offered descriptor), 134.5 M/s dequeue | `make test` (`top_target_throughput`) |
-| The same with radios that ask whenever they may and return completions 0 to 40 cycles after the batch | 120 M/s admitted, dequeued and completed | 114.1 M/s admitted, 232.9 M/s dequeued, 118.3 M/s completed; `o_ba_tready` low up to 100 cycles with a completion offered (known issue) | `make test` (`top_target_throughput_eager`) |
+| Enqueue and dequeue rate, 1,024 stations all served in the window, buffer 91% to 94% full, 10% loss | 120 M/s each | 120.0 M/s enqueue (every offered descriptor), 134.3 M/s dequeue | `make test` (`top_target_throughput`) |
+| The same with radios that ask whenever they may and return completions 0 to 40 cycles after the batch | 120 M/s admitted, dequeued and completed | 120.0 M/s admitted, 234.7 M/s dequeued, 134.6 M/s completed (120.0, 292.9 and 139.7 M/s when each request names a random AC, `top_target_throughput_eager_acs`). `o_ba_tready` is low up to 83 cycles with a completion offered (known issue) | `make test` (`top_target_throughput_eager`) |
+| Three stress seeds of nine phases, up to 64 stations on radios that ask whenever they may, completions 0 to 40 cycles after the last beat, 10% to 50% loss, each phase drained | every drain within the bound of the test, no descriptor lost or duplicated | every drain within its bound, the longest 7,000 cycles against a bound of 88,876 | `make test` (`top_stress_eager_drain_seed1` to `_seed3`) |
 | First MPDU after the request, three radios at once, and MPDU rate within batches of 1 to 1,024 MPDUs | 40 cycles, 0.8 per cycle | 24 cycles, 0.992 per cycle | `make test` (`top_target_batch`) |
-| First MPDU after every request, scheduler cases | 40 cycles | up to 108 cycles (known issue) | `make test` (`top_sched_*`, `top_plan_latency`) |
-| Airtime share, 64 stations, weights 1 to 4, deployment frame lengths, 4,000 batches | within 3% | one station off by 119% (known issue) | `make test` (`top_target_fairness_deploy`) |
-| Airtime share, 8 stations at deployment frame lengths, each request held back by the airtime of the last batch | within 3% | every station within 1.71% | `make test` (`top_fair_deploy_paced`) |
-| Airtime share, limit case of the fairness rule | within 3% | every station within 2.99% (2.29% over the 32 whole rounds in the window) | `make test` (`top_target_fairness`) |
+| First MPDU after every request, scheduler cases | 40 cycles | up to 92 cycles (known issue) | `make test` (`top_sched_*`, `top_plan_latency`) |
+| Airtime share, 64 stations, weights 1 to 4, deployment frame lengths, 4,000 batches | within 3% | one station off by 15.5% (known issue) | `make test` (`top_target_fairness_deploy`) |
+| Airtime share, 8 stations at deployment frame lengths, each request held back by the airtime of the last batch | within 3% | every station within 1.74% | `make test` (`top_fair_deploy_paced`) |
+| Airtime share, limit case of the fairness rule | within 3% | every station within 2.96% (3.57% over the 32 whole rounds in the window) | `make test` (`top_target_fairness`) |
 | Completions of one-MPDU batches returned at once, one radio | 25 cycles each | 16 cycles each (also 16 on three radios) | `make test` (`top_completion_rate`) |
 | Reciprocal relative error, all 65,535 codes | 2^-22 | 0.2742 x 2^-22 (code 64,265) | `make test` (`rcp_recip_exhaustive`) |
 | Batch airtime error, codes 200 to 65,535 at the top level | 0.05% | 0.0183% | `make test` (`top_target_airtime`) |
 | Lane rate with three lanes, a completion walk and enqueue in the buffer | 0.8 per cycle | 1.0 per cycle | `make test` (`buf_unit`) |
+| Enqueue rate in the buffer beside a peek in every cycle, alone and beside three lanes opening, committing and walking | 0.95 and 0.25 per cycle | 1.000 and 0.636 per cycle | `make test` (`buf_unit`) |
 | First MPDU in the builder's unit test, no failed open and one | 40 cycles | 20 and 33 cycles | `make test` (`agg_unit`) |
-| Line and branch coverage of the RTL, the tests of `make coverage` on Verilator | 90% each, every cover point hit | 99.5% of lines, 99.1% of branches, all 36 cover points hit | `make coverage` |
+| Line and branch coverage of the RTL, the tests of `make coverage` on Verilator | 90% each, every cover point hit | 99.5% of lines, 99.1% of branches, every cover point hit | `make coverage` |
 | Proofs at 4 stations and 16 blocks | | 4 jobs by k-induction, 1 bounded to depth 14, all pass | `make formal` |
-| Protocol models | no error | three models explored in full, no error (ring-update model: 558,904 states), on the RTL of release 1.0. Not run on this tree, and the ring-update model leaves out its late take (`doc/release.rst`, section 1.5) | `make model` |
-| Clock at the slow corner, full size, synthesis with a layout estimate, reset timed | 480 MHz | met, +8 ps at 2,083 ps | `make synth` |
-| Cells, registers, area, full size | | 453,941 cells, 93,657 registers, 717,933 um^2 | `make synth` |
-| RAM macros, full size | | 104 SRAM (2,048 x 39), 1,108 register files (128 x 64) | `make synth` |
-| Unit layouts at 64 stations and 1,024 blocks | every net routed, no DRC, no negative slack at WC and BC | 6 of 7 units pass. `aud_agg` misses setup by 121.8 ps at WC and 78.5 ps at BC on the reader open (known issue). Every net routed, no router DRC violation or wiring fault, each routed netlist proved equal to its RTL | `make pnr` |
+| Protocol models | no error | all five models, three of Aoudad-TM, explored in full with no error (ring-update model: 558,904 states). The ring-update model leaves out the late take (known issues) | `make model` |
+| Clock at the slow corner, full size, synthesis with a layout estimate, reset timed | 480 MHz | met, +14 ps at 2,083 ps | `make synth` |
+| Cells, registers, area, full size | | 458,384 cells, 94,366 registers, 753,555 um^2 | `make synth` |
+| RAM macros, full size | | 104 SRAM (2,048 x 39), 1,236 register files (128 x 64) | `make synth` |
+| Unit layouts at 64 stations and 1,024 blocks | every net routed, no DRC, no negative slack at WC and BC | all 7 units pass, worst setup slack +45.4 ps at WC (`aud_agg`) and +299.3 ps at BC (`aud_bat`), worst hold slack +2.1 ps at BC (`aud_buf`). Every net routed, no router DRC violation or wiring fault, each routed netlist proved equal to its RTL | `make pnr` |
 | Synthesized netlists from unknown values | every control output known after reset, `top_smoke` passes | both pass, `top_smoke` with the simulated times of the RTL run | `make gate` |
-| Stress seeds of about 200,000 descriptors each, every mode change interleaved | no hang, no descriptor lost or duplicated | all 4 seeds pass (201,013 to 209,979 descriptors returned) | `make soak` |
+| Stress seeds of about 200,000 descriptors each, every mode change interleaved | no hang, no descriptor lost or duplicated | all 4 seeds pass (210,966 to 221,484 descriptors returned) | `make soak` |
 
 The unit layouts of `make pnr` at 64 stations and 1,024 blocks give the
 figures below (slack in ps, area of cells and macros in um^2, cells after
@@ -157,13 +158,13 @@ synthesis figures of each unit and the port constraints.
 
 | Unit | Cells | Area | Macros | Setup WC | Hold WC | Setup BC | Hold BC | Router DRC | Unrouted nets | Wiring faults | Routed netlist |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| aud_ing | 13,954 | 2,806 | 4 | +328.6 | +86.4 | +457.4 | +20.7 | 0 | 0 | 0 | equal to RTL |
-| aud_buf | 111,341 | 44,898 | 92 | +24.7 | +76.2 | +375.0 | +9.1 | 0 | 0 | 0 | equal to RTL |
-| aud_rcp | 58,776 | 7,262 | 0 | +326.2 | +62.5 | +613.7 | +13.9 | 0 | 0 | 0 | equal to RTL |
-| aud_atf | 469,902 | 58,317 | 4 | +131.2 | +59.3 | +340.3 | +13.2 | 0 | 0 | 0 | equal to RTL |
-| aud_agg | 55,329 | 7,230 | 2 | -121.8 | +89.7 | -78.5 | +22.2 | 0 | 0 | 0 | equal to RTL |
-| aud_bat | 69,282 | 11,756 | 12 | +25.8 | +86.7 | +189.4 | +17.3 | 0 | 0 | 0 | equal to RTL |
-| aud_csr | 9,892 | 2,895 | 6 | +105.4 | +94.8 | +482.1 | +22.4 | 0 | 0 | 0 | equal to RTL |
+| aud_ing | 17,540 | 3,277 | 4 | +343.8 | +111.9 | +493.5 | +24.9 | 0 | 0 | 0 | equal to RTL |
+| aud_buf | 115,359 | 47,948 | 100 | +240.6 | +67.1 | +355.3 | +2.1 | 0 | 0 | 0 | equal to RTL |
+| aud_rcp | 61,255 | 7,821 | 0 | +302.2 | +94.9 | +583.2 | +27.9 | 0 | 0 | 0 | equal to RTL |
+| aud_atf | 501,394 | 62,521 | 4 | +135.5 | +87.3 | +307.1 | +27.9 | 0 | 0 | 0 | equal to RTL |
+| aud_agg | 59,062 | 7,721 | 2 | +45.4 | +101.5 | +374.2 | +29.5 | 0 | 0 | 0 | equal to RTL |
+| aud_bat | 70,560 | 12,370 | 12 | +79.4 | +104.5 | +299.3 | +26.8 | 0 | 0 | 0 | equal to RTL |
+| aud_csr | 10,822 | 2,996 | 6 | +241.0 | +105.3 | +494.3 | +21.6 | 0 | 0 | 0 | equal to RTL |
 
 ## Known issues
 
@@ -177,26 +178,23 @@ pattern.
 
 - The first MPDU comes later than 40 cycles after some requests that find
   no candidate presented, because the lane then waits for one (section 7.4 of
-  `doc/interface.rst`). In `top_plan_latency` (`twt_group_end`, 108 cycles)
+  `doc/interface.rst`). In `top_plan_latency` (`twt_group_end`, 85 cycles)
   32 stations whose TWT period ends together leave the front of ring (0, BE)
-  one job at a time. In `top_sched_scale` (up to 101 cycles, 5 requests) a
+  one job at a time. In `top_sched_scale` (up to 92 cycles, 3 requests) a
   wave of sleep commits reaches the front of ring (0, BE). Most of these
   requests wait for the front to be cleared, and a few drop one to three
-  sleepers that reached the front after their commit. Before the rings
-  withdrew a candidate two cycles after a commit that makes it unservable,
-  the lane took up to five sleepers in a row and dropped each on its recheck
-  (up to 114 cycles, 15 requests). In `top_sched_rv02` (42 cycles) and
-  `request_after_swap` (42 cycles) the
+  sleepers that reached the front after their commit. In `top_sched_rv02`
+  (41 cycles) and `request_after_swap` (42 cycles) the
   current list is empty and the swap waits for the close of the lane's
   previous batch, which waits for that batch's airtime. The 40-cycle target
   applies when a candidate is presented at the request (sections 5.2 and 13),
   while these tests judge every request. The cases met 40 cycles on the RTL
-  before the completion path change (worst 38 to 40, aging sweep change
-  included). Completions now return sooner, so more stations are linked when
-  a request comes, and requests that were answered `NO_STATION` (498 of 1,256
-  in `twt_group_end` before the change, 8 of 958 after it) wait for a station.
-- Three requests of `busy_by_other_radio` in `top_plan_latency` (41 to 44
-  cycles) miss 40 cycles with a candidate presented. Both radios take the
+  before the completion path change of release 1.1 (worst 38 to 40).
+  Completions now return sooner, so more stations are linked when a request
+  comes, and requests that were answered `NO_STATION` (498 of 1,256 in
+  `twt_group_end` before that change, 8 of 958 after it) wait for a station.
+- Requests of `busy_by_other_radio` in `top_plan_latency` (up to 43 cycles)
+  miss 40 cycles with a candidate presented. Both radios take the
   same station-TID in the same cycle. The radio whose lane still waits for the
   record of its previous batch before its window open loses the open, and
   with no second candidate its ring waits for the zero close of the dropped
@@ -207,8 +205,10 @@ pattern.
   rounds), so it was reverted. The window figure of that test follows the
   timing of the swaps at round ends.
 - Fairness with deployment frame lengths misses the 3%: one station is off
-  by 119% in `top_target_fairness_deploy` and by 93% in
-  `top_fair_deploy_burst`. The testbench radio asks for its next batch as
+  by 15.5% in `top_target_fairness_deploy` (station 262) and by 5.7% in
+  `top_fair_deploy_burst` (station 7). The cause below was traced on the RTL
+  of release 1.0, where the figures were 119% and 93%, and not again on this
+  tree, where the burst case loses no credit. The testbench radio asks for its next batch as
   soon as the last beat of a batch is through, and the queues are topped up
   every 100 cycles. A one-MPDU batch of a slow station then lasts tens of
   cycles, while a fast station's batch of hundreds of MPDUs waits for its
@@ -220,24 +220,17 @@ pattern.
   per station predict the measured shares (correlation 0.99). The scheduler
   followed the placement rules on every ring update checked. With each
   request held back by the airtime of the last batch, every station is within
-  1.71% (`top_fair_deploy_paced`). The limit case of the fairness rule
-  (`top_target_fairness`, 2.99%) meets the 3%, but its figure moves with the
-  timing of the swaps at round ends and of the completions.
+  1.74% (`top_fair_deploy_paced`). The limit case of the fairness rule
+  (`top_target_fairness`, 2.96% over its window) meets the 3%, but its figure
+  moves with the timing of the swaps at round ends and of the completions,
+  and over the 32 whole rounds in the window it is 3.57%.
 - A station whose batches are cut by its window, byte or MPDU limit needs
   several batches per round, but each of its TIDs waits for its completion
   before it can be opened again. While both wait, it is not servable, and
-  the other stations take its share, so `top_sched_rv01` (station 3 off by
-  +132%) and `top_sched_out_at_close` (completions held 300 to 400 cycles,
-  station 1 off by +231%) fail. `top_plan_cases_fairness` is off by 8.6% at
-  extreme rates. Holding the round for such a station would stall the lane
+  the other stations take its share, so `top_sched_rv01` (station 1 off by
+  +40%) and `top_sched_out_at_close` (completions held 300 to 400 cycles,
+  station 1 off by +230%) fail. Holding the round for such a station would stall the lane
   for the completion time and break the 40-cycle bound.
-- `top_sched_rv02` also finds that radio 1 takes the stations it shares with
-  radio 0 too rarely (station 5 has 16 batches there against the 20 the test
-  asks for, 25 before the completion path change). Radio 0 asks every 10 to
-  40 cycles and takes a shared station whenever it is presented there, so the
-  station is rarely servable on ring (1, BE) when radio 1 asks. Which
-  servable station a radio gets is the scheduler's choice (section 7.4), and
-  the count moves with the timing of completions.
 - A lane that loses a station-TID to another radio's request in the same cycle
   answers `NO_STATION` when the station was the only one servable on its ring,
   although section 7.4 of `doc/interface.rst` allows `NO_STATION` only when
@@ -248,7 +241,14 @@ pattern.
   answered `NO_STATION` with the station asleep before it was woken, so no
   lane's previous batch held it (`top_take_race_single_*`, every seed). With a
   second station linked on each ring the loser takes it, and no such answer
-  was seen (`top_take_race_radios_*`).
+  was seen (`top_take_race_radios_*`). The lane also answers `NO_STATION`
+  when its ring runs out of linked stations at any point while it waits for a
+  candidate, not only at the request. In the drain of
+  `top_defect_eager_completions_1024` full close queues held the takes of all
+  three lanes and released them one per cycle. Radio 2 had asked 8 cycles
+  before radio 1, was released last, found both station-TIDs presented on
+  its ring taken by radios 0 and 1 and answered `NO_STATION`, with four
+  stations linked at its request.
 - A TWT commit that ends the current period of a linked station takes effect
   within the settle bound, not 16 cycles after the commit
   (`doc/interface.rst`, section 8.1), because the builder's recheck holds only
@@ -257,55 +257,62 @@ pattern.
   ready low, until that open ends. The hold has no fixed bound, so a radio
   must keep taking MPDU beats while its completion input is held.
 - Completion walks run one at a time, at 16 cycles for a one-MPDU batch
-  (`top_completion_rate`). That keeps up with one radio, but not with three
-  radios that ask whenever they may. With 16 stations per radio and six
-  frames kept queued, 561 of 593 completions are not taken within 500 cycles
-  of being offered, about 24 cycles per walk of up to six MPDUs, and the
-  longest waits 2,174 cycles (`top_defect_eager_completions`). With 1,024
-  stations and completions returned at once, 495 completions are taken for
-  982 batches in 12,000 cycles (`top_defect_eager_completions_1024`). With
-  every station on three eager radios, 114.1 M/s are admitted and 118.3 M/s
-  completed against 120 M/s (`top_target_throughput_eager`), and 110.7 M/s
-  and 119.3 M/s when each request names a random AC
-  (`top_target_throughput_eager_acs`). These figures come from `make test`.
-  Overlapped walks keep up with the completions, but `make soak` seed 3 then
-  ends with 15,121 descriptors never sent, and admission in
-  `top_target_throughput_eager` falls to 87.0 M/s, so they are not in this
-  tree.
+  (`top_completion_rate`). That keeps up with one radio, and with three eager
+  radios over every station the completions reach 134.6 M/s
+  (`top_target_throughput_eager`), but not with three radios that ask
+  whenever they may over few stations with short batches. With 16 stations
+  per radio and six frames kept queued, 604 of 647 completions are not taken
+  within 500 cycles of being offered, and the longest waits 1,942 cycles
+  (`top_defect_eager_completions`). With 1,024 stations, an MPDU limit of 8
+  and completions returned at once, 562 completions are taken for 958
+  batches in 12,000 cycles (`top_defect_eager_completions_1024`). These
+  figures come from `make test`. Overlapped walks were tried twice and taken
+  back (`doc/release.rst`, section 1.2).
 - A station delete holds the completion walks of every radio until its last
-  `FLUSHED` record has been queued for the egress port. Under egress backpressure a
-  delete in soak seed 1 took 111,000 cycles, and completions of radio 1 were
+  `FLUSHED` record has been queued for the egress port. Under egress
+  backpressure a delete in soak seed 1 on the RTL of release 1.0 took 111,000
+  cycles, and completions of radio 1 were
   held up to 67,000 cycles, with their queues not servable meanwhile. No bound
   of the specification applies, and `top_stress_delete_traffic` checks that a
   delete under steady traffic ends (5,186 cycles).
-- An aging sweep visit releases at most 64 frames, and overdue frames marked
-  behind them are read again at every visit until they reach the head, so a
-  queue of many overdue frames behind a management frame lengthens every pass
-  that opens it (`doc/interface.rst`, section 5.3 counts each frame read).
-  Queues in which runs of overdue data frames lie between management frames
-  need a visit per run and are read whole at each. Six marked runs between
-  management frames cost visits of 53, 44, 35, 26, 17 and 8 frames read
-  (`agg_sweep_lossless_head`, `make test`). With the admission mend of the
-  item above, `make soak` seed 2 ran past its 400,000-cycle drain that way,
-  with 3,040 frames in 20 queues and no queue stuck. Stopping a visit at the
-  first frame it does not release, once the queue's floor shows every data
-  frame marked, passed that seed, but seed 3 then failed with `TXOP_SHORT`
-  for a queue the reference model held empty, so it is not in this tree.
+- An aging sweep visit releases at most 64 frames. While the queue holds an
+  unmarked data frame, the visit reads on to the first new data frame that is
+  not overdue, so overdue frames marked behind the released ones are read
+  again at every visit until they reach the head, and a queue of many overdue
+  frames behind a management frame lengthens every pass that opens it
+  (`doc/interface.rst`, section 5.3 counts each frame read). Runs of marked
+  frames between management frames need a visit per run, and each such visit
+  reads the runs behind its own too. When every data frame of the queue is
+  marked, a visit reads only the run it releases and the frame behind it
+  (`doc/design.rst`, section 2.8).
+- A lane sends its reader open in the cycle its window open is taken, before
+  `aud_bat` has decided the open, so the reader of an open that fails still
+  opens its queue in `aud_buf` and is ended by a commit of zero. Each such read
+  takes two grants of the queue-state pipeline and clears the queue's record
+  of data enqueued during a sweep's read (next item). Window opens taken in
+  the same cycle are issued one per cycle ahead of every other operation of
+  the window pipeline, so walk ends, flush takes, BlockAckReq pops, lookups
+  and records wait one cycle for each open ahead of them.
 - The floor of the aging sweep at a lossless head takes its record of data
-  enqueued during a visit from the queue's own flag, which any reader open
+  enqueued during a visit from the queue's own flag, which every reader open
   clears. When a lane's reader open reaches a queue that the sweep holds, a
-  sweep commit can report no unmarked data while a frame enqueued during its
-  read is unmarked, and the marks behind that management head are then
-  delayed to a later pass. This was found by reading the code, and no test
-  shows it.
+  sweep commit can mark the floor empty while a frame enqueued during its read
+  is unmarked. An empty floor stays when a lane takes frames, and a visit that
+  finds it stops at the first frame it does not release. The marks behind that
+  head then wait until a later data frame gives the floor a time stamp older
+  than `LIFETIME`, or until the unmarked frame reaches the head and is
+  released there (`doc/design.rst`, section 2.8). This was found by reading
+  the code, and no test shows it.
 - `make gate` runs `top_smoke` on the full-size netlist at about 6 cycles
   per second, so the target takes 50 to 75 minutes. The RTL assertions and
   cover points do not exist in a netlist, so a fault inside the block is seen
   there only where it reaches a port (`syn/README.rst`, section 5).
-- The 1R1W arrays are tiled from 128 x 64 register files (1,044 macros at
-  full size). The scheduler's next and previous station RAMs use 10 of 64
-  bits, so a two-port SRAM or packed links would cut this area. The forced
-  visit flags of the aging sweep add about 8,200 registers.
+- The 1R1W arrays are tiled from 128 x 64 register files
+  (1,236 macros at full size), the copy of the
+  queue state's peek fields (8,192 x 86 bits) among them. The scheduler's
+  next and previous station RAMs use 10 of 64 bits, so a two-port SRAM or
+  packed links would cut this area. The forced visit flags of the aging sweep
+  add about 8,200 registers.
 - The `atf` proof is bounded at depth 14 and reaches no presented candidate,
   so takes and closes are not exercised by it (`doc/formal.rst`). The
   ring-update protocol model has 2 stations, one ring and one queue state per
@@ -320,24 +327,12 @@ pattern.
 - The layout runs unit by unit at 64 stations and 1,024 blocks, not as one
   block at full size, because the full block is far past 40,000 cells
   (`syn/README.rst`). The full size is timed by the synthesis estimate
-  only, which meets the clock by 8 ps on this RTL. Estimates of earlier RTL
-  of this tree ranged from +48 ps to -78 ps, and one of an RTL with a mend
-  that was taken back missed by 22 ps on paths the mend did not touch
-  (`make synth`).
+  only, with a slack of +14 ps
+  on this RTL. Estimates of earlier RTL ranged from +48 ps to -78 ps, and one
+  of an RTL with an earlier version of the admission mend missed by 22 ps on
+  paths the mend did not touch (`make synth`).
 - One mutant is waived on an argument and two are proved equivalent
   (`doc/mutants.rst`).
-- The reader open crosses three unit boundaries in one cycle: a request of
-  `aud_bat`'s completion walk or of a lane's record decides the window grant
-  of a lane's open, and the lane of `aud_agg` presents its reader open to the
-  arbiter of `aud_buf` in the same cycle (274.5 ps of slack in the timing of
-  the whole block, against 104.2 ps kept on each side of every boundary). In
-  `make pnr` `aud_agg` misses setup on it by 121.8 ps at WC and 78.5 ps at
-  BC. Three earlier layout runs failed on it or on the candidate take, which
-  now ends at registers of the scheduler. Moving the reader open a cycle
-  after the window grant moved `top_target_fairness` to 3.26%, and
-  presenting it with the window open, with `aud_bat` failing an open whose
-  queue saw a busy clear while it waited, moved it to 3.35% (1.55% over
-  whole rounds), so both were taken back (`doc/release.rst`, section 1.2).
 - The platform's KLayout DRC deck runs in `make drc-aud_<unit>`, not in
   `make pnr`. On `aud_csr` it leaves 796 markers of M4.S.5, M5.S.5, M4.S.3
   and M4.S.4 between the router's wire ends and via pads, by rules of the
@@ -384,20 +379,26 @@ pattern.
   over after a job of its own station, and a take can wait for a refill of
   its ring (`doc/design.rst`, section 5.3, found by reading). The close hold
   tests check the 359 cycles under loads beyond those conditions and measure
-  at most 26, 39 and 79 cycles from the last beat to the last `NO_STATION`
+  at most 25, 51 and 37 cycles from the last beat to the last `NO_STATION`
   (`top_close_hold_light`, `_heavy` and `_sta64`, `make test`).
-- Admission takes a descriptor only while its enqueue, release and counter
-  queues all have room for it and for every descriptor ahead of it, although
-  an admitted descriptor never uses the release queue. Egress backpressure
-  therefore holds valid lossless descriptors too, against section 4.3 of
-  `doc/interface.rst`. A management descriptor offered behind ten `INVALID`
-  records at a held egress port, with every block free, waits 304 cycles,
-  until the port is released (`top_spec_egress_mgmt_wait`), and
-  `ing_release_held`, `top_spec_egress_hold` and `top_spec_egress_admit` fail
-  on the same wait (`make test`). A mend that counts each queue's room only
-  for the descriptors that may use it passes these tests, but it has not yet
-  passed `make soak`, whose seed 2 then meets the slow drain of the aging
-  sweep below, so it is not in this tree.
+- Admission keeps the last 2 of the 13 release entries for lossless
+  descriptors that a station delete or a `NUM_STA` write makes invalid in
+  stage 0 (`doc/design.rst`, section 6). Once records held at the egress port
+  take 11 entries, two such events fill the release queue, and a valid
+  lossless descriptor is then held until the port takes a record, against
+  section 4.3 of `doc/interface.rst` (`ing_release_invalidated`, a unit test
+  with two `NUM_STA` writes, `make test`).
+- Section 4.3 of `doc/interface.rst` states that the ingress takes at most one
+  descriptor every two cycles, but the ingress takes descriptors in
+  consecutive cycles when no occupancy decrement is waiting. The handshakes of
+  `top_spec_egress_mgmt_wait` show it. The testbench does not judge this
+  rate, and it was not followed up.
+- The reference model treats a delete as a completion walk owed from its
+  start until its last `FLUSHED` record has left the egress port, because
+  the block's one walk engine runs the delete's flush walks at the pace of
+  the egress port. A station-TID whose completion is accepted during a
+  delete is therefore not judged servable until then, so a late
+  `NO_STATION` for it is not caught in that time.
 
 ## Aoudad-RX
 
