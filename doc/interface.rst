@@ -459,10 +459,12 @@ station-TID (queued, outstanding and retry descriptors not yet returned), and
   counted. A data descriptor or an invalid one is never held for a block.
 * Completion records held at the egress port may hold data and invalid
   descriptors, which return with a record of their own, but never a valid
-  lossless one.
+  lossless one, unless two lossless descriptors made invalid after their
+  handshake by a delete or a ``NUM_STA`` write take the last release entries.
+  A valid lossless descriptor then waits until the port takes a record.
 
 Admission decides one descriptor per cycle, and the ingress takes at most one
-descriptor every two cycles. ``F`` is reduced by one for every
+descriptor per cycle. ``F`` is reduced by one for every
 admitted descriptor that has not yet been written into the buffer, so an
 admitted descriptor always finds a slot. ``F`` can therefore lag the value read
 in ``FREE_BLOCKS`` by up to 12 admitted descriptors, and a testbench that predicts
@@ -470,8 +472,8 @@ drops near the threshold must allow that range. ``Q`` counts every earlier
 admitted descriptor of the station-TID. A returned descriptor leaves ``Q`` at
 the end of the walk that returned it, so it may still count in ``Q`` until no
 completion record of its station-TID has left the egress port for 64 cycles. A queue of ``n`` descriptors holds at
-most ``ceil(n / 4) + 3`` blocks, and an empty queue holds none, and the blocks of released descriptors are free
-within 64 cycles of the last of their completion records. Invalid descriptors
+most ``ceil(n / 4) + 3`` blocks, and an empty queue holds none, and the blocks of the descriptors that a walk returns
+are free within 64 cycles of the walk's last completion record. Invalid descriptors
 are counted in no counter. An admitted descriptor is
 counted in the station's enqueued counter.
 

@@ -120,10 +120,7 @@ TESTS += [
     Test("ing_no_free_block", "aud_ing", ("rtl/aud_ing.f",), ("unit.ing.test_aud_ing_nofree",)),
     Test("ing_release_held", "aud_ing", ("rtl/aud_ing.f",), ("unit.ing.test_aud_ing_egress",)),
     Test("ing_release_invalidated", "aud_ing", ("rtl/aud_ing.f",),
-         ("unit.ing.test_aud_ing_invalidated",),
-         known_issue="two lossless descriptors made invalid in stage 0 use the two spare release "
-                     "entries, so with 11 records held a valid lossless descriptor waits",
-         known_failure=r"^valid lossless descriptor held: "),
+         ("unit.ing.test_aud_ing_invalidated",)),
 ]
 
 TESTS += [

@@ -1726,7 +1726,7 @@ async def ingress_format(dut):
 # Admission while the egress port is held (sections 4.1, 4.3)
 # ============================================================================
 
-# One cycle to decide and one for the pace of one descriptor every two cycles
+# One cycle to decide and one more, the allowance from an offer to its handshake
 TAKE_CYCLES   = 2
 
 # A descriptor still offered after this many cycles is held

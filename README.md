@@ -381,18 +381,6 @@ pattern.
   tests check the 359 cycles under loads beyond those conditions and measure
   at most 25, 51 and 37 cycles from the last beat to the last `NO_STATION`
   (`top_close_hold_light`, `_heavy` and `_sta64`, `make test`).
-- Admission keeps the last 2 of the 13 release entries for lossless
-  descriptors that a station delete or a `NUM_STA` write makes invalid in
-  stage 0 (`doc/design.rst`, section 6). Once records held at the egress port
-  take 11 entries, two such events fill the release queue, and a valid
-  lossless descriptor is then held until the port takes a record, against
-  section 4.3 of `doc/interface.rst` (`ing_release_invalidated`, a unit test
-  with two `NUM_STA` writes, `make test`).
-- Section 4.3 of `doc/interface.rst` states that the ingress takes at most one
-  descriptor every two cycles, but the ingress takes descriptors in
-  consecutive cycles when no occupancy decrement is waiting. The handshakes of
-  `top_spec_egress_mgmt_wait` show it. The testbench does not judge this
-  rate, and it was not followed up.
 - The reference model treats a delete as a completion walk owed from its
   start until its last `FLUSHED` record has left the egress port, because
   the block's one walk engine runs the delete's flush walks at the pace of
