@@ -801,9 +801,10 @@ tests that measure them are given in the README.
        that is not a fragment, leaves within 32 cycles of its handshake when
        no release of its session is queued and the host takes every beat,
        whatever other sessions release. One cycle is added for each
-       descriptor that leaves at once, handed over before it, that has not
-       left the delivery port when it is handed over, and three cycles for
-       each such descriptor that belongs to an MSDU made of fragments.
+       descriptor that leaves at once and leaves the delivery port before
+       it, handed over before it or, on another radio, after it, that has
+       not left the delivery port when it is handed over, and three cycles
+       for each such descriptor that belongs to an MSDU made of fragments.
    * - Reorder timeout
      - Section 6.5
    * - Reset sweep
