@@ -73,13 +73,16 @@ last beat of its previous answer has left.
 
 The handshake and delivery cycles of every record are kept. An in-order
 frame, as defined in section 12 of the specification, must leave within 32
-cycles plus its allowance. Its backlog is the set of descriptors that leave
-at once, were handed over before it and have not left at its handshake. Each
-of them adds one cycle to the allowance, and three cycles when it belongs to
-an MSDU made of fragments. Releases of other sessions do not add to the
-bound. A frame whose own session has a release queued is not in order, while
-an earlier descriptor of its session that leaves at once counts in its
-backlog.
+cycles plus its allowance. The allowance is counted when the frame leaves,
+over the descriptors that leave at once and left the delivery port after the
+frame's handshake and before the frame. Those handed over before the frame
+count, and so do those handed over after it on another radio, because the
+order between radios is free. One handed over after it on the same radio
+never counts. Each adds one cycle, and three cycles when it belongs to an
+MSDU made of fragments. Releases of other sessions do not add to the bound. A
+frame whose own session has a release queued is not in order, while an
+earlier descriptor of its session that leaves at once counts in its
+allowance.
 ``RxEnv.check_latency`` applies the bound to chosen frames, and with
 ``RxEnv.latency_check`` set it applies to every in-order frame whose host
 was ready from its handshake to its delivery.
@@ -195,10 +198,13 @@ the table below. Each is listed as a question to the designers.
      - Its ``DUPLICATE`` keeps its session's order, because section 6.6 frees
        only the outcomes of section 7
    * - Descriptors that leave at once (section 12)
-     - Every descriptor due at the frame's handshake that was not released
-       from a hold. Discarded and flushed fragments and the fragments of a
-       complete MSDU without an agreement are counted. Frames still held or
-       collected are not.
+     - Every descriptor queued by the processing of a record, its own or,
+       for collected fragments, the fragment that completes or discards
+       their context (section 7, steps 1, 3 and 6). Frames released from a
+       hold, and fragments discarded by a station delete or by the expiry
+       sweep, do not leave at once.
+   * - Descriptor that leaves in the cycle of an in-order frame's handshake
+     - It has left when the frame is handed over, so it does not count.
    * - Descriptors that belong to an MSDU made of fragments (section 12)
      - Every descriptor of a valid record with ``MORE`` set or ``FN`` above
        0. The fragments of a complete MSDU or of a discarded context, a
@@ -320,7 +326,7 @@ wrapper in two states from random values.
        records of every kind, queries, an agreement replaced every fourth
        burst, senders moved between radios, and host backpressure. Every
        in-order frame is held to the bound of section 12 while the host is
-       ready.
+       ready, and the log gives the frame closest to its bound.
 
 2.2 Run time
 ------------

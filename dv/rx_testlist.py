@@ -58,7 +58,7 @@ RX_TESTS += [
 # Failure messages that the Aoudad-RX known issues waive (dv/testlist.py)
 RX_LATE_DELIVERY = (r"^in-order descriptor sta \d+ tid \d+( non-QoS)? sn \d+ fn \d+ DELIVERED .*"
                     r" left \d+ cycles after its handshake, with \d+ descriptors that leave at"
-                    r" once handed over before it still due")
+                    r" once ahead of it")
 RX_OLD_BEHIND = (r"^descriptor sta \d+ tid \d+ sn \d+ fn \d+ DELIVERED .* left ahead of sta \d+"
                  r" tid \d+ sn \d+ fn \d+ OLD .* of the same session$")
 RX_TIMEOUT_LATE = (r"^reorder timeout of session \d+/\d+ sn \d+ (not seen by cycle \d+|seen at"
@@ -80,12 +80,7 @@ RX_TESTS += [
                 random_init=True),
     rx_top_test("rx_top_reset", "test_rx_reset", seed=13, random_init=True),
     rx_top_test("rx_top_counter_copy", "test_rx_counters", seed=16),
-    rx_top_test("rx_top_random", "test_rx_random", seed=14, timeout=900,
-                known_issue="an in-order MPDU leaves 37 cycles after its handshake, over 32 "
-                            "plus the 3 descriptors ahead of it, behind an MSDU of four "
-                            "fragments from another radio whose last fragment was handed over "
-                            "one cycle after it",
-                known_failure=RX_LATE_DELIVERY),
+    rx_top_test("rx_top_random", "test_rx_random", seed=14, timeout=900),
     rx_top_test("rx_top_random_seed2", "test_rx_random", seed=15, timeout=900,
                 random_init=True),
 ]

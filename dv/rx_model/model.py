@@ -25,7 +25,6 @@ LATE_SLACK        = 64
 SETTLE            = 3      # NUM_STA and STA_EN apply from the third cycle after the write
 RADIO_SKEW        = 256    # records of two radios may be processed out of handshake order
 COPY_AGE          = 16
-FRAGMENT_CYCLES   = 3      # in-order allowance per at-once fragment descriptor ahead
 READ_BASE         = 16     # a query reads its context for this plus one cycle per beat
 COUNT_LAG         = 64     # handshake to an INVALID_COUNT or BAR_IGNORED_COUNT step
 IRQ_SLACK         = 64
@@ -128,17 +127,12 @@ class Entry:
     following: int = None
     irq: int = 0
     irq_from: int = 0
-    created: int = 0
     released: bool = False
     fragment: bool = False
-    backlog: int = 0
-    fragments: int = 0
-    due: int = 0
-
-    @property
-    def allowance(self):
-        """Cycles that the at-once descriptors ahead add to the in-order bound."""
-        return self.backlog + (FRAGMENT_CYCLES - 1) * self.fragments
+    # Queued by the processing of a record, its own or, for collected fragments, the
+    # fragment that completes or discards their context. Frames released from a hold and
+    # contexts discarded by a delete or by the expiry sweep do not leave at once.
+    at_once: bool = True
 
 
 @dataclass
@@ -532,9 +526,9 @@ class Model:
             for key in [key for key in self.contexts if key[0] == sta]:
                 ctx = self.contexts[key]
                 if self.expiry_state(ctx, cycle) == "expired":
-                    self.discard(ctx, DEFRAG_ERROR, cycle, expired=True)
+                    self.discard(ctx, DEFRAG_ERROR, cycle, expired=True, at_once=False)
                 else:
-                    self.discard(ctx, FLUSHED, cycle)
+                    self.discard(ctx, FLUSHED, cycle, at_once=False)
             for key in [key for key in self.dup if key[0] == sta]:
                 del self.dup[key]
 
@@ -843,6 +837,7 @@ class Model:
             raise RaceError(f"fragment at cycle {cycle} with an undecided reservation")
 
         ctx = self.contexts.get(key)
+        # Section 7 has this arrival discard the context, so its fragments leave at once
         if ctx is not None and self.expiry_state(ctx, cycle, arrival=True) == "expired":
             self.discard(ctx, DEFRAG_ERROR, cycle, expired=True)
             ctx = None
@@ -858,7 +853,7 @@ class Model:
             elif len(self.contexts) >= self.sizes.defrag_contexts:
                 for other in list(self.contexts.values()):
                     if self.expiry_state(other, cycle) == "expired":
-                        self.discard(other, DEFRAG_ERROR, cycle, expired=True)
+                        self.discard(other, DEFRAG_ERROR, cycle, expired=True, at_once=False)
             if len(self.contexts) >= self.sizes.defrag_contexts:
                 self.discard_alone(part, cycle)
                 return
@@ -892,11 +887,11 @@ class Model:
             del self.ctx_index[part.record.addr]
         self.collected -= len(ctx.parts)
 
-    def discard(self, ctx, status, cycle, expired=False):
+    def discard(self, ctx, status, cycle, expired=False, at_once=True):
         self.close_context(ctx)
         msdu = Msdu(ctx.sn, ctx.parts, cycle)
         since = self.expiry_window(ctx)[0] if expired else cycle
-        self.emit_msdu(msdu, status, 0, cycle, queue=False, irq_from=since)
+        self.emit_msdu(msdu, status, 0, cycle, queue=False, irq_from=since, at_once=at_once)
 
     def discard_alone(self, part, cycle):
         self.emit(Delivery.of(part.record, part.radio, DEFRAG_ERROR), None, cycle)
@@ -907,7 +902,7 @@ class Model:
         if window is None or cycle < window[0]:
             raise ModelError(f"fragments of station {key[0]} TIDX {key[1]} discarded by"
                              f" cycle {cycle} before their context expired")
-        self.discard(ctx, DEFRAG_ERROR, cycle, expired=True)
+        self.discard(ctx, DEFRAG_ERROR, cycle, expired=True, at_once=False)
 
     # ========================================================================
     # Undecided reservations
@@ -1046,16 +1041,10 @@ class Model:
     # ========================================================================
 
     def emit(self, delivery, queue, cycle, in_order=False, optional=False, irq_from=None,
-             released=False):
+             released=False, at_once=True):
         fragment = delivery.status != INVALID and bool(delivery.more or delivery.fn)
-        entry = Entry(delivery, queue, cycle, in_order, optional, created=self.now,
-                      released=released, fragment=fragment)
-        if in_order:
-            earlier = [other for other in self.expected.values() if other.created < self.now]
-            ahead = [other for other in earlier if not other.released]
-            entry.backlog = len(ahead)
-            entry.fragments = sum(1 for other in ahead if other.fragment)
-            entry.due = len(earlier)
+        entry = Entry(delivery, queue, cycle, in_order, optional, released=released,
+                      fragment=fragment, at_once=at_once and not released)
         bit = {NO_SPACE: IRQ_NO_SPACE, DEFRAG_ERROR: IRQ_DEFRAG_ERROR,
                INVALID: IRQ_INVALID}.get(delivery.status, 0)
         if bit:
@@ -1068,7 +1057,7 @@ class Model:
         return entry
 
     def emit_msdu(self, msdu, status, skip, cycle, in_order=False, queue=True, irq_from=None,
-                  released=False):
+                  released=False, at_once=True):
         entries = []
         count = len(msdu.parts)
         for index, part in enumerate(msdu.parts):
@@ -1076,7 +1065,7 @@ class Model:
                                    last=int(index == count - 1), skip=skip if index == 0 else 0)
             row = (part.record.sta, part.record.tidx)
             entries.append(self.emit(delivery, row if queue else None, cycle, in_order,
-                                     irq_from=irq_from, released=released))
+                                     irq_from=irq_from, released=released, at_once=at_once))
         for before, after in zip(entries, entries[1:]):
             before.following = after.delivery.addr
 

@@ -2,6 +2,7 @@
 # env.py  Aoudad-RX top-level testbench environment and checkers
 # ============================================================================
 
+import bisect
 import heapq
 import logging
 import os
@@ -24,6 +25,7 @@ CLOCK_NS = 2
 INIT_LIMIT = 9300
 HEADER_LIMIT = 64
 IN_ORDER_LIMIT = 32
+FRAGMENT_CYCLES = 3
 CHECK_PERIOD = 256
 STUCK_CYCLES = 20000
 
@@ -88,6 +90,8 @@ class RxEnv:
         self.latencies = {}
         self.backlogs = {}
         self.allowances = {}
+        self.departures = []
+        self.departed = []
         self.results = {}
         self.taken = []
         self.last_record = 0
@@ -197,6 +201,8 @@ class RxEnv:
         self.model.reset(self.release_cycle)
         self.sent = {}
         self.handshakes = {}
+        self.departures = []
+        self.departed = []
         self.answer_end = [-1] * N_RADIO
         self.in_reset = False
         if wait_init:
@@ -465,7 +471,7 @@ class RxEnv:
                                  f" expected, seen): {wrong[:6]}")
 
     def check_latency(self, records, limit=IN_ORDER_LIMIT):
-        """Handshake to delivery of each record, against the in-order bound and its backlog."""
+        """Handshake to delivery of each record, against the in-order bound and its allowance."""
         late = [(record.sta, record.tid, record.sn, delivery - handshake,
                  self.allowances.get(record.addr, 0))
                 for record in records
@@ -474,6 +480,14 @@ class RxEnv:
         if late:
             raise ModelError(f"in-order frames later than {limit} cycles plus their allowance"
                              f" (sta, tid, sn, cycles, allowance): {late[:6]}")
+
+    def in_order_frames(self):
+        """(cycles from handshake to delivery, allowance, address) of each in-order frame
+        whose host was ready from its handshake to its delivery."""
+        return [(delivery - handshake, allowance, addr)
+                for addr, allowance in self.allowances.items()
+                for handshake, delivery in [self.latencies[addr]]
+                if not self.stalled(handshake, delivery)]
 
     async def send(self, radio, record):
         pending = self.send_nowait(radio, record)
@@ -586,18 +600,39 @@ class RxEnv:
         if self.trace:
             self.log.info("dlv %6d %s", cycle, entry.delivery)
         handshake = self.handshakes.get(addr, entry.handshake)
+        radio = entry.delivery.radio
         self.latencies[addr] = (handshake, cycle)
         if entry.in_order:
-            self.backlogs[addr] = entry.backlog
-            self.allowances[addr] = entry.allowance
-        limit = IN_ORDER_LIMIT + entry.allowance
-        if (entry.in_order and self.latency_check and cycle - handshake > limit
-                and not self.stalled(handshake, cycle)):
+            ahead, fragments = self.at_once_ahead(handshake, radio)
+            self.backlogs[addr] = ahead
+            self.allowances[addr] = ahead + (FRAGMENT_CYCLES - 1) * fragments
+        self.departures.append(cycle)
+        self.departed.append((handshake, radio, entry.at_once, entry.fragment))
+        if not entry.in_order:
+            return
+        limit = IN_ORDER_LIMIT + self.allowances[addr]
+        late = cycle - handshake > limit and not self.stalled(handshake, cycle)
+        if self.latency_check and late:
             raise ModelError(f"in-order descriptor {entry.delivery} left {cycle - handshake}"
-                             f" cycles after its handshake, with {entry.backlog} descriptors"
-                             f" that leave at once handed over before it still due"
-                             f" ({entry.fragments} of them fragments, bound {limit} cycles,"
-                             f" {entry.due} due in all)")
+                             f" cycles after its handshake, with {ahead} descriptors that"
+                             f" leave at once ahead of it ({fragments} of them fragments,"
+                             f" bound {limit} cycles)")
+
+    def at_once_ahead(self, handshake, radio):
+        """At-once descriptors, and how many of them are fragments, that left after an
+        in-order frame's handshake and before the frame itself.
+
+        One that left in the cycle of the handshake had left by then. One handed over after
+        the frame counts only from another radio, whose order against the frame is free.
+        """
+        ahead = fragments = 0
+        for index in range(bisect.bisect_right(self.departures, handshake),
+                           len(self.departures)):
+            other_handshake, other_radio, at_once, fragment = self.departed[index]
+            if at_once and (other_handshake < handshake or other_radio != radio):
+                ahead += 1
+                fragments += fragment
+        return ahead, fragments
 
     # ========================================================================
     # BlockAck queries

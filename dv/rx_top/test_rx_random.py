@@ -185,6 +185,15 @@ async def random_traffic(dut, bursts):
     await env.check_irq()
     env.log.info("random traffic: %s", env.model.summary())
 
+    frames = env.in_order_frames()
+    if frames:
+        closest = max(frames, key=lambda row: row[0] - row[1])
+        latest = max(frames)
+        env.log.info("in-order frames with the host ready: %d, closest to the bound %d cycles"
+                     " with an allowance of %d (%s), latest %d cycles with an allowance of %d"
+                     " (%s)", len(frames), closest[0], closest[1], env.results[closest[2]],
+                     latest[0], latest[1], env.results[latest[2]])
+
 
 @cocotb.test()
 async def random_long(dut):
