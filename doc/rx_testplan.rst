@@ -564,6 +564,57 @@ than the cycle at which ``TIME`` reaches the hold time plus ``REO_TIMEOUT``,
 and no later than the cycle at which it reaches one tick more, plus ``4 x H +
 64`` cycles. It reports the latest skip as a share of its allowance.
 
+3.5 In-order latency under the timeout sweep
+--------------------------------------------
+
+``rx_latency_sweep_load`` (``test_rx_sweep_latency``) holds every in-order
+MPDU to the in-order bound of section 12, with the allowance of section 1.2,
+while the reorder timeout sweep serves 48 sessions that hold frames and
+applies their timeouts. Its settings are given in the table below.
+
+.. list-table:: Sweep load setting
+   :header-rows: 1
+   :widths: 18 36 46
+
+   * - Setting
+     - Value
+     - Reason
+   * - Sessions
+     - Stations 0 to 47, TID 0, window 1,024 from 0
+     - Up to 48 sessions holding frames for the sweep to visit. A window of
+       1,024 is never passed, so no window moves.
+   * - Time base
+     - ``TICK_DIV`` 8, ``REO_TIMEOUT`` 60 ticks for every TID
+     - A gap is skipped some 480 to 750 cycles after its first held frame,
+       so timeouts are applied throughout the run.
+   * - Radios
+     - Radio ``r`` offers an MPDU in every cycle, each for a station drawn
+       at random from ``r``, ``r + 3``, ..., ``r + 45``
+     - The input is offered three records per cycle and takes at most one,
+       so every cycle that the sweep or an applied timeout takes from the
+       session pipeline shows.
+   * - Loss
+     - Each sequence number is skipped with probability 0.1 and never sent
+     - A gap every ten frames of a session, ended only by its timeout, so
+       most sessions hold frames and in-order MPDUs follow each skip
+   * - Host
+     - Ready in every cycle
+     - Setting of the bound
+   * - Length
+     - 40,000 cycles of offered records, then the run drains
+     - Expected to give some 25,000 records and about 50 skipped gaps per
+       session, within about three minutes of simulation
+   * - Seed
+     - 421
+     - A seed that no other entry uses
+
+The bound is held in ``LATENCY_LIMIT`` of the module, as section 12 states
+it. The test passes when every in-order MPDU leaves within that bound plus
+its allowance. The model checks every descriptor and the time of every skip
+(section 6.5) as in the other tests. The test reports the in-order MPDUs,
+the one closest to its bound, the latest, the number past the bound, the
+gaps skipped and the most sessions that held frames at once.
+
 4. Review findings
 ==================
 

@@ -38,3 +38,8 @@ RX_TARGET_TESTS += [
                 known_issue=KNOWN_ISSUES.get(f"rx_review_{name}", ""))
     for index, (name, timeout) in enumerate(RX_REVIEWS)
 ]
+
+# In-order latency while the reorder timeout sweep serves 48 sessions
+RX_TARGET_TESTS += [
+    rx_top_test("rx_latency_sweep_load", "test_rx_sweep_latency", seed=421, timeout=600),
+]
