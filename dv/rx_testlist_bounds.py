@@ -23,6 +23,20 @@ RX_BOUND_TESTS = [
     for index, (name, timeout) in enumerate(RX_LATENCY_CASES)
 ]
 
+RX_ENGINE_WAIT_CASES = (
+    ("engine_wait",        300),
+    ("engine_wait_run",    300),
+    ("engine_wait_random", 600),
+)
+
+RX_BOUND_TESTS += [
+    rx_top_test(f"rx_latency_{name}", "test_rx_engine_wait", seed=385 + index,
+                timeout=timeout, plusargs=(f"+case={name}",),
+                known_issue=RX_LATENCY_KNOWN.get(name, ("", ""))[0],
+                known_failure=RX_LATENCY_KNOWN.get(name, ("", ""))[1])
+    for index, (name, timeout) in enumerate(RX_ENGINE_WAIT_CASES)
+]
+
 RX_BOUND_TESTS += [
     rx_top_test(f"rx_timeout_chain{suffix}", "test_rx_timeout_chain", seed=seed, timeout=300)
     for suffix, seed in (("", 391), ("_seed2", 392), ("_seed3", 393))
