@@ -864,7 +864,7 @@ the same place with the same status and ``SKIP`` either way. No frame of
 
 A window move, BlockAckReq or delete that releases frames on pages other than
 the frame's own runs in the step engine (section 12 of the specification).
-The two tests below hold the in-order latency and the record rate to that
+The tests below hold the in-order latency and the record rate to that
 section while such moves run. The reference model checks every descriptor as
 in the other tests, and each test ends with ``RxEnv.drain``.
 
@@ -1019,3 +1019,103 @@ that section 12 gives a move in the step engine (``RX_RATE_LOST_PER_MOVE`` in
 ``dv/rx_testlist_bounds.py``) plus the frames that the moving session hands
 over behind its new start. Those frames are the most of its own records that
 can arrive while the move runs, so the check allows the row's whole term.
+
+7.3 In-order latency beside moves of other sessions
+---------------------------------------------------
+
+An MPDU at its window start whose next position lies on another page must
+leave within the in-order bound of section 12 of the specification while
+other sessions' moves run in the step engine. The cases of
+``test_rx_engine_wait`` are listed in the table below. Each checks the probes
+and every other in-order frame of its run against 32 cycles plus the
+allowance of section 1.2.
+
+.. list-table:: Engine wait cases
+   :header-rows: 1
+   :widths: 24 44 32
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``rx_latency_engine_wait``
+     - Stations 0 to 39 enabled, ``REO_TIMEOUT`` 0. Station 0, TID 0,
+       window 1,024 from 0, holds SN 70 and then takes SNs 0 to 62 at once
+       on radio 0. Stations 1 to 30, TID 1, window 1,024 from 0, hold three
+       frames each at 1 to 1,000 on radio 1 (odd stations) or 2 (even). Once
+       the engine is idle their 30 BlockAckReqs, 1,024 to 2,047 past the
+       start, are queued at once, and SN 63 is handed over ten cycles after
+       the first of them.
+     - SN 63 leaves within the bound.
+   * - ``rx_latency_engine_wait_run``
+     - As above with SN 64 held as well, so that SN 63 releases a run onto
+       the next page
+     - SN 63 leaves within the bound, because no release of its session is
+       queued at its handshake, and SN 64 follows it.
+   * - ``rx_latency_engine_wait_random``
+     - Random run with the settings below
+     - Every probe leaves within the bound and is taken as in order, and at
+       least 200 probes at 63 modulo 64 before frames held on the next page
+       are taken as in order.
+
+The settings of ``rx_latency_engine_wait_random`` are given in the table
+below. They were fixed before the test first ran.
+
+.. list-table:: Engine wait random setting
+   :header-rows: 1
+   :widths: 18 36 46
+
+   * - Setting
+     - Value
+     - Reason
+   * - Seed
+     - 387, from the test list
+     - A seed of its own beside the other latency cases
+   * - Stations
+     - 1 to 90 enabled (``NUM_STA`` 91), ``REO_TIMEOUT`` 0 for every TID
+     - Every release comes from a probe, a BlockAckReq or a window overrun,
+       and none from a timeout.
+   * - Sessions
+     - Station ``s``, TID ``s mod 8``, on radio ``s mod 3``, random starting
+       sequence number. Window 1,024 when ``s mod 6`` is 0 to 2, and 64,
+       256 and 512 when it is 3, 4 and 5.
+     - Forty-five windows of 1,024 and fifteen of each other size, with
+       windows of 1,024 on every radio. One radio per session keeps each
+       session's processing order that of its handshakes.
+   * - Actions
+     - 1,200 per radio on its own sessions, 0 to 12 idle cycles after the
+       handshake of each action's last record. Probe 25%, page edge 20%,
+       move 20%, fill 35%.
+     - Moves of other sessions are under way at most probes, and the run is
+       expected to stay within three minutes of simulation.
+   * - Fill
+     - 1 to 6 MPDUs at distinct random distances of 1 to ``W - 1`` from the
+       window start, less those already held
+     - Frames held across the window's pages, so that moves release frames
+       on several pages and run in the step engine
+   * - Move
+     - Half BlockAckReqs 1 to ``2048 - W`` past the window start, half
+       window overruns that move the start by as much (an MPDU ``W - 1``
+       past the new start, which stays held)
+     - Moves of both kinds
+   * - Page edge
+     - The start is moved to the next sequence number at 63 modulo 64 plus
+       0 to 3 pages of 64, by a move as above. Then 1 to 3 MPDUs are held 2
+       to 64 after it (at most ``W - 1``), and the next position is held as
+       well in half the edges.
+     - The probe's next position lies on the next page, which holds frames,
+       and half the probes release a run onto it.
+   * - Probes
+     - The MPDU at the window start of a session of which every frame but
+       those held has left, a page-edge session first
+     - No release of the probe's session is queued, so every probe is in
+       order.
+   * - Loss
+     - None. No frame is lost, repeated or resent.
+     - Gaps come from fills ahead of the window start. The probes are then
+       the only descriptors that leave at once.
+   * - Host
+     - Ready in every cycle
+     - Setting of the bound
+   * - End
+     - A BlockAckReq one window past each start releases every held frame.
+     - Every record leaves before the drain ends.
