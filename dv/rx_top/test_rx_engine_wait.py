@@ -77,6 +77,7 @@ async def engine_wait(dut, name, held):
         env.send_nowait(0, env.mpdu(*WAIT_PROBE, sn))
     for sn in range(WAIT_LEADING):
         env.send_nowait(0, env.mpdu(*WAIT_PROBE, sn))
+    await env.inputs_idle()
 
     # Three held frames per moving session
     for sta in WAIT_STA:
