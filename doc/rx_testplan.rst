@@ -558,6 +558,98 @@ than the cycle at which ``TIME`` reaches the hold time plus ``REO_TIMEOUT``,
 and no later than the cycle at which it reaches one tick more, plus ``4 x H +
 64`` cycles. It reports the latest skip as a share of its allowance.
 
+3.5 Delivery backpressure
+-------------------------
+
+The two tests below, in the module ``rx_top.test_rx_backpressure`` and
+selected with ``+case=NAME``, hold the in-order latency and the record rate
+of section 12 of the specification to their bounds once the host takes
+every beat again after a long period of random delivery backpressure. They
+are listed in the table below.
+
+.. list-table:: Delivery backpressure tests
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - Entry
+     - Seed
+     - Checks
+   * - ``rx_latency_after_backpressure`` (``+case=latency``)
+     - 421
+     - Every MPDU handed over after the host began to take every beat
+       leaves within 32 cycles plus its allowance (in-order latency row)
+   * - ``rx_rate_after_backpressure`` (``+case=rate``)
+     - 422
+     - The same, and the input takes one record per cycle in total once the
+       descriptors due from the backpressure phase could have left (record
+       rate and delivery rate rows, section 5.2)
+
+Their settings are given in the table below. The rate test adds the
+agreement row, and everything else is common.
+
+.. list-table:: Delivery backpressure setting
+   :header-rows: 1
+   :widths: 18 36 46
+
+   * - Setting
+     - Value
+     - Reason
+   * - Stations
+     - 0 to 7 enabled (``NUM_STA`` 8), ``REO_TIMEOUT`` 0 for every TID
+     - No sweep or applied timeout takes a pipeline cycle.
+   * - Bulk traffic
+     - QoS data of station 4 on radio 0 and of station 5 on radio 2, TID 0,
+       no agreement, 100 bytes, sequence numbers from 0 upwards, no retries
+     - Every MPDU leaves at once and is in order, and two radios compete
+       for the input.
+   * - Bursts
+     - 80 bursts of 20 MPDUs per radio, offered back to back. The next
+       burst starts when every record of the last has been taken and a
+       random 0 to 59 idle cycles have passed.
+     - Gaps of random length let the queue of waiting descriptors fill and
+       drain by different amounts at the switch.
+   * - Host
+     - Ready in 30% of the cycles, at random, while the first 60 bursts
+       and their gaps run. Ready in every cycle from the start of the 61st
+       burst to the end.
+     - Many descriptors wait when the host returns to full rate, and 20
+       bursts then run at it.
+   * - Agreement (rate test)
+     - Station 1, TID 3, window 256 from 0, on radio 1. Each burst carries
+       1 to 5 MPDUs in sequence order from the window start.
+     - A session with an agreement in the same bursts, whose frames are all
+       at the window start and never held, so that no window move or
+       release takes a cycle
+   * - Random draws
+     - From the test's seed through ``RxEnv.rng``: buffer addresses, the
+       host's ready pattern, the gaps and the agreement's burst sizes
+     - The run is fixed by the seed.
+
+``T`` is the first cycle in which the host holds ``i_dlv_tready`` high for
+good, and ``B`` is the number of descriptors handed over and not yet left at
+that point, counted by the model. Only MPDUs handed over after ``T`` are
+judged for latency. Their allowance is the model's backlog at the handshake
+(section 1.2), so the descriptors still waiting from the backpressure phase
+count in it as at-once descriptors ahead that have not left.
+
+The rate test watches ``i_rx_tvalid`` and ``o_rx_tready`` of every radio from
+``T + B + 32`` to the last handshake. By then every descriptor due at ``T``
+could have left at one per cycle (delivery rate row), the last of them
+having at most ``B - 1`` ahead of it and 32 cycles to cross the pipeline. No
+timeout, BlockAckReq, command, query or window move beyond the record's own
+runs here, so the record rate row takes no cycle and the input must take
+one record per cycle in total. A radio whose record is offered while the
+other two also offer is then taken once in three cycles by the round-robin
+arbiter, and its ready is low for at most two cycles in a row. The test
+fails when any radio shows ``o_rx_tready`` low with a record offered for
+more than 4 consecutive cycles in that window, which allows two cycles for
+the input buffer to pass a freed entry back to the ready, a time the
+specification does not give. It also fails when no record is offered in the
+window, because the check was then not made. Both tests log ``B``, the
+cycles the descriptors due at ``T`` took to leave and the latest MPDU
+against its bound, and the rate test the longest ready-low run after ``T``
+with its radio and cycle.
+
 4. Review findings
 ==================
 
