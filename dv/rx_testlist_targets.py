@@ -38,3 +38,24 @@ RX_TARGET_TESTS += [
                 known_issue=KNOWN_ISSUES.get(f"rx_review_{name}", ""))
     for index, (name, timeout) in enumerate(RX_REVIEWS)
 ]
+
+# ============================================================================
+# Latency and record rate after delivery backpressure
+# ============================================================================
+
+RX_BACKPRESSURE = (
+    ("latency", 600),
+    ("rate",    600),
+)
+
+# Cases that fail and are listed in the README's known issues: reason and the
+# failure message expected
+RX_BACKPRESSURE_KNOWN = {}
+
+RX_TARGET_TESTS += [
+    rx_top_test(f"rx_{name}_after_backpressure", "test_rx_backpressure", seed=421 + index,
+                timeout=timeout, plusargs=(f"+case={name}",),
+                known_issue=RX_BACKPRESSURE_KNOWN.get(name, ("", ""))[0],
+                known_failure=RX_BACKPRESSURE_KNOWN.get(name, ("", ""))[1])
+    for index, (name, timeout) in enumerate(RX_BACKPRESSURE)
+]
