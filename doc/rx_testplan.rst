@@ -646,8 +646,8 @@ more than 4 consecutive cycles in that window, which allows two cycles for
 the input buffer to pass a freed entry back to the ready, a time the
 specification does not give. It also fails when no record is offered in the
 window, because the check was then not made. Both tests log ``B``, the
-cycles the descriptors due at ``T`` took to leave and the latest MPDU
-against its bound, and the rate test the longest ready-low run after ``T``
+cycles the descriptors due at ``T`` took to leave and the MPDU with the
+least margin to its bound, and the rate test the longest ready-low run after ``T``
 with its radio and cycle.
 
 4. Review findings

@@ -69,10 +69,11 @@ class ReadyWatch:
                 self.runs.append((start, self.env.cycle - start, radio))
 
     def longest(self, first):
-        """Longest run counted from cycle first on, as (cycles, radio, first cycle)."""
-        clipped = [(start + length - max(start, first), radio, max(start, first))
+        """Longest run counted from cycle first on, as (cycles, radio, first cycle counted,
+        whole run's cycles, whole run's first cycle)."""
+        clipped = [(start + length - max(start, first), radio, max(start, first), length, start)
                    for start, length, radio in self.runs if start + length > first]
-        return max(clipped, default=(0, None, None))
+        return max(clipped, default=(0, None, None, 0, None))
 
 
 # ============================================================================
@@ -206,11 +207,12 @@ async def rate_after_backpressure(dut):
     env.log.info("rate after backpressure: longest ready-low run %d cycles on radio %s at"
                  " cycle %s after the switch at %d; %d cycles with a record offered from"
                  " cycle %d, longest run there %d cycles on radio %s at cycle %s",
-                 *after_switch, bursts.switch, offered, first, *in_window)
+                 *after_switch[:3], bursts.switch, offered, first, *in_window[:3])
     assert offered, (f"rate after backpressure: no record offered from cycle {first}, so the"
                      f" rate was not checked")
     assert in_window[0] <= READY_LOW_LIMIT, (
         f"rate after backpressure: o_rx_tready of radio {in_window[1]} low with a record"
-        f" offered for {in_window[0]} cycles from cycle {in_window[2]}, limit"
-        f" {READY_LOW_LIMIT} (host ready from cycle {bursts.switch}, {due} descriptors due)")
+        f" offered for {in_window[0]} cycles from cycle {in_window[2]} ({in_window[3]} from"
+        f" cycle {in_window[4]}), limit {READY_LOW_LIMIT}; host ready from cycle"
+        f" {bursts.switch} with {due} descriptors due")
     env.check_latency(judged)
