@@ -43,3 +43,24 @@ RX_TARGET_TESTS += [
 RX_TARGET_TESTS += [
     rx_top_test("rx_latency_sweep_load", "test_rx_sweep_latency", seed=421, timeout=600),
 ]
+
+# ============================================================================
+# Latency and record rate after delivery backpressure
+# ============================================================================
+
+RX_BACKPRESSURE = (
+    ("latency", 600),
+    ("rate",    600),
+)
+
+# Cases that fail and are listed in the README's known issues: reason and the
+# failure message expected
+RX_BACKPRESSURE_KNOWN = {}
+
+RX_TARGET_TESTS += [
+    rx_top_test(f"rx_{name}_after_backpressure", "test_rx_backpressure", seed=421 + index,
+                timeout=timeout, plusargs=(f"+case={name}",),
+                known_issue=RX_BACKPRESSURE_KNOWN.get(name, ("", ""))[0],
+                known_failure=RX_BACKPRESSURE_KNOWN.get(name, ("", ""))[1])
+    for index, (name, timeout) in enumerate(RX_BACKPRESSURE)
+]
