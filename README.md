@@ -481,19 +481,6 @@ Each line gives the issue and its reason. Tests marked as known issues in
 mark waives only the failure whose message its `known_failure` pattern
 matches; any other failure, time-out or simulator error fails `make test`.
 
-- `rx_top_random` fails the in-order bound: a non-QoS MPDU of station 19
-  on radio 2 leaves 37 cycles after its handshake, against 32 plus 3 for
-  the at-once descriptors handed over before it. An MSDU of four fragments
-  from radio 1, whose last fragment was handed over one cycle after that
-  MPDU, left ahead of it and took 12 cycles at one descriptor per three
-  cycles. Section 5.2 of `doc/rx_interface.rst` leaves the order between
-  radios free, but section 12 counts only the descriptors handed over before
-  the MPDU. Every other in-order frame of the run meets its bound, and
-  `rx_top_random_seed2` passes (closest frame 48 cycles against 49, latest
-  71 against 100). Counted at one cycle per descriptor, MPDUs of 56 and 57
-  cycles on the two seeds would be late, but 8 and 13 of the 19 and 18
-  descriptors ahead of them belong to MSDUs made of fragments, so their
-  bounds are 67 and 76 cycles.
 - A write of `CNT_SEL` waits while 16 or more record events or 8 descriptor
   events remain to be counted (section 11 of `doc/rx_interface.rst`). While
   three radios keep the input full and the host takes every beat, the
