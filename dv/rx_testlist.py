@@ -34,6 +34,8 @@ RX_TESTS += [
          defines=REO_SIZE, seed=5, timeout=600),
     Test("rx_reo_rates", "tb_aud_rx_reo", REO, ("unit.rx_reo.test_reo_rates",),
          defines=REO_SIZE, seed=7),
+    Test("rx_reo_park", "tb_aud_rx_reo", REO, ("unit.rx_reo.test_reo_park",),
+         defines=REO_SIZE, seed=8),
     Test("rx_reo_random_init", "tb_aud_rx_reo", REO,
          ("unit.rx_reo.test_reo_window", "unit.rx_reo.test_reo_timeout",
           "unit.rx_reo.test_reo_commands"),
