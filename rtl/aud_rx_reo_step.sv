@@ -862,6 +862,22 @@ module aud_rx_reo_step
   assign eng_done    = eng_ctx && done;
   assign eng_upd     = start || eng_ctx;
 
+  // Park mark
+  // A parked operation is marked when it would need the engine with room in
+  // the delivery queues and a slot and page on offer. A frame that waits is
+  // not decided, so its mark is taken from the page as read by the one-cycle
+  // rules of the decide stage. Marking every waiting frame would issue the
+  // copies of a backpressure one at a time.
+  logic run_behind;
+  logic one_cycle;
+  logic park_alone;
+
+  assign run_behind = (blk_of(seq + 1'b1) == blk_of(seq)) ? run_on
+                    : st_in.mapped[idx_of(blk_of(seq + 1'b1))];
+  assign one_cycle  = plain || offset[SN_W-1] || (offset == '0 && !run_behind)
+                    || (offset != '0 && offset < SN_W'(win)) || move_one;
+  assign park_alone = !done && !(wait_now && is_frame && one_cycle);
+
   // An operation that starts the engine leaves the buffer, and the engine
   // keeps its entry counted until it is done. An operation that waits for
   // room while the engine works is issued again with those behind it,
@@ -872,7 +888,7 @@ module aud_rx_reo_step
   assign o_engine      = busy_r;
   assign o_queued      = next_r;
   assign o_park        = park;
-  assign o_park_alone  = !done;
+  assign o_park_alone  = park_alone;
   assign o_copy        = pipe && copy;
   assign o_place       = pipe && replay && (go || queue);
   assign o_fail        = fail;
