@@ -745,10 +745,19 @@ stage is handled as listed below, in order of precedence.
 Parked operations leave the buffer and are issued again as copies, oldest
 first. The parked entries are read ahead into a 3-entry queue, and a copy is
 granted by the arbiter while nothing is queued for the engine and the
-oldest copy is not of the engine's session. A copy of a BlockAckReq, a
-command, a skip, or a frame that looked at parking as if it needed the
-engine is issued alone, because it most likely needs the engine, and other
-copies follow each other in every cycle. A copy reads its
+oldest copy is not of the engine's session. Each entry carries a mark set
+at parking when the operation would need the engine with room in the
+delivery queues and a slot and page on offer. A frame decided at parking is
+marked when its decision needed the engine. A frame that waited for room
+or for a slot or page is not decided, so it is marked only when the
+one-cycle rules of 5.5, taken on the page read for it, would hand it to the
+engine (a frame at the window start with a run behind it, or a move that
+its first cycle cannot decide). BlockAckReqs, commands and skips are always
+marked. A marked copy is issued once the copies before it are decided, and
+nothing follows it until it is decided itself, because it most likely
+takes the engine. Other copies follow each other in every cycle, so the
+operations parked during delivery backpressure are issued again at one per
+cycle once the queues have room. A copy reads its
 state again at A and is decided like a new operation, ignoring the session
 marker. It is placed when it is decided, starts the engine or is queued,
 and only then does its entry leave the queue. A copy that finds the engine

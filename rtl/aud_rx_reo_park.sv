@@ -10,7 +10,7 @@ module aud_rx_reo_park
     input logic i_rst_n,
 
     // Operation at the decide stage, parked with i_push. i_alone marks an
-    // operation that looked as if it needs the engine.
+    // operation that would need the engine with room for its entries.
     input logic              i_push,
     input logic              i_alone,
     input op_t               i_e_op,
@@ -43,8 +43,8 @@ module aud_rx_reo_park
   // ==========================================================================
 
   // A BlockAckReq, a command or a skip most likely needs the engine, as does
-  // a frame that looked so when it parked. Such a copy is issued alone, and
-  // nothing follows it until it is decided.
+  // a frame marked when it parked. Such a copy is issued alone, and nothing
+  // follows it until it is decided.
   function automatic logic heavy(input op_e kind);
     return kind == OP_BAR || kind == OP_ADD || kind == OP_DEL || kind == OP_CHECK;
   endfunction
