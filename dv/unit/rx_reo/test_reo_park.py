@@ -7,7 +7,7 @@ from cocotb.triggers import FallingEdge, ReadOnly
 
 from unit.rx_reo.reo_bench import DESC, DIR, REC, Layout, start
 
-WATCHDOG_US = 4000
+WATCHDOG_US = 200
 
 WIN_256 = 1
 
