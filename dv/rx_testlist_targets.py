@@ -38,3 +38,9 @@ RX_TARGET_TESTS += [
                 known_issue=KNOWN_ISSUES.get(f"rx_review_{name}", ""))
     for index, (name, timeout) in enumerate(RX_REVIEWS)
 ]
+
+# Three radios at full offer with the timeout sweep and applied timeouts
+# taking session pipeline slots
+RX_TARGET_TESTS += [
+    rx_top_test("rx_latency_sweep_load_design", "test_rx_sweep_load", seed=421, timeout=900),
+]
