@@ -2,6 +2,8 @@
 # test_rx_sweep_load.py  In-order latency under sweep and timeout load
 # ============================================================================
 
+from bisect import bisect_left, bisect_right
+
 import cocotb
 from cocotb.triggers import RisingEdge
 
@@ -16,6 +18,7 @@ TIMEOUT    = 60
 SKIP_PROB  = float(cocotb.plusargs.get("skip", "0.1"))
 TIMEOUT    = int(cocotb.plusargs.get("timeout", TIMEOUT))
 PER_RADIO  = int(cocotb.plusargs.get("records", "1500"))
+TIMEOUT_CYCLES = 3      # pipeline slots of one applied timeout
 
 
 def stations_of(radio):
@@ -62,7 +65,9 @@ async def watch_inside(env, entered, decided):
 @cocotb.test()
 async def sweep_load(dut):
     """Three radios offer an MPDU in every cycle to 48 sessions with a reorder timeout
-    set, 10% of the sequence numbers lost, host ready in every cycle."""
+    set, 10% of the sequence numbers lost, host ready in every cycle. Each in-order MPDU
+    is checked against the in-order bound of section 12 with its sweep and timeout
+    terms."""
     env = RxEnv(dut, watchdog_cycles=600000)
     await env.start()
     await env.configure(num_sta=NUM_STA, stations=range(NUM_STA), tick_div=TICK_DIV,
@@ -96,25 +101,41 @@ async def sweep_load(dut):
             env.send_nowait(sta % N_RADIO, env.bar(sta, TID, next_sn[sta]))
     await env.drain(200000)
 
-    # Section 12 allowance from what the ports showed
-    at_once = [addr for addr in env.allowances]
+    # Section 12 bound from what the ports showed. A timeout shows only through the
+    # descriptor that leaves with its SKIP, so every such descriptor that leaves from 20
+    # cycles before the handshake to 64 cycles after the departure is counted, which
+    # takes in every timeout applied from 24 cycles before the handshake on.
+    at_once = set(env.allowances)
+    skips = sorted(env.latencies[addr][1] for addr, delivery in env.results.items()
+                   if delivery.skip)
+    held = sorted(env.latencies[addr] for addr in env.sent if addr not in at_once)
+    held_end = []
+    for _, left in held:
+        held_end.append(max(left, held_end[-1]) if held_end else left)
     rows = []
     for addr in at_once:
         handshake, left = env.latencies[addr]
         allowance = row_allowance(env, radio_of, at_once, addr)
+        timeouts = bisect_right(skips, left + 64) - bisect_left(skips, handshake - 20)
+        base = IN_ORDER_LIMIT + allowance + TIMEOUT_CYCLES * timeouts
+        started = bisect_right(held, (left, float("inf")))
+        holding = TIMEOUT != 0 and started > 0 and held_end[started - 1] >= handshake
+        bound = base * 4 // 3 + 1 if holding else base
         record = env.sent[addr]
-        rows.append((left - handshake - allowance, left - handshake, allowance, record.sta,
-                     record.sn, radio_of[addr], handshake, entered.get(addr, -1) - handshake,
-                     decided.get(addr, -1) - handshake))
+        rows.append((left - handshake - bound, left - handshake, bound, allowance, timeouts,
+                     record.sta, record.sn, radio_of[addr], handshake,
+                     entered.get(addr, -1) - handshake, decided.get(addr, -1) - handshake))
     rows.sort(reverse=True)
-    late = [row for row in rows if row[0] > IN_ORDER_LIMIT]
-    skipped = sum(1 for delivery in env.results.values() if getattr(delivery, "skip", 0))
+    late = [row for row in rows if row[0] > 0]
     env.log.info("sweep load: %d records in %d cycles (%.3f per cycle), %d in-order MPDUs,"
                  " %d descriptors after a skip", N_RADIO * per_radio, taken,
-                 N_RADIO * per_radio / max(taken, 1), len(rows), skipped)
+                 N_RADIO * per_radio / max(taken, 1), len(rows), len(skips))
+    fixed = sorted(rows, key=lambda row: row[1] - row[3], reverse=True)
+    env.log.info("  worst beyond its at-once allowance: %d cycles, allowance %d, %d timeouts",
+                 fixed[0][1], fixed[0][3], fixed[0][4])
     for row in rows[:8]:
-        env.log.info("  excess %d: %d cycles, allowance %d, sta %d sn %d radio %d handshake"
-                     " %d, pipeline handshake %d, decide %d", *row)
-    assert not late, (f"{len(late)} in-order MPDUs past 32 cycles plus the at-once descriptors"
-                      f" ahead (excess, cycles, allowance, sta, sn, radio, handshake):"
+        env.log.info("  %d cycles against %d (at-once %d, timeouts %d), sta %d sn %d radio %d"
+                     " handshake %d, pipeline handshake %d, decide %d", *row[1:])
+    assert not late, (f"{len(late)} in-order MPDUs past their section 12 bound (excess,"
+                      f" cycles, bound, at-once, timeouts, sta, sn, radio, handshake):"
                       f" {late[:6]}")
