@@ -413,6 +413,71 @@ After reset the unit writes zeros to the 1,024 words of the three copies and
 of the duplicate cache, and raises ``o_init_done`` 1,024 cycles after the
 first cycle with ``i_rst_n`` high.
 
+4.7 Latency under load
+----------------------
+
+The in-order bound of section 12 of the interface specification follows
+from the queue depths of this unit and of the operation buffer (5.1), and
+from the pipeline slots that the specification's record rate row lets the
+sweep and the applied timeouts take. Without load, an MPDU is granted by
+the arbiter 3 cycles after its handshake, handed to the session pipeline 3
+cycles later, issued at stage A one cycle after that and decided 4 cycles
+after issue. Its descriptor leaves the delivery port 4 cycles after the
+decide stage, which gives 15 cycles in all.
+
+Each record that is issued ahead of the MPDU after its handshake delays it
+by at most one cycle, because the pipeline issues one operation per cycle.
+While the MPDU waits, the cycles in which nothing is issued are those in
+which the records ahead of it are still on their fixed path, and these are
+already covered by the 15 cycles. The records that can be issued ahead of
+it are listed in the table below.
+
+.. list-table:: Records issued ahead of an MPDU
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Place at the handshake
+     - Records
+   * - Own front end (at most four records between the handshake and the
+       arbiter, the MPDU included)
+     - 3
+   * - The two other front ends, each passed by the round-robin arbiter at
+       most once for each own record ahead and once more
+     - 8
+   * - Session pipeline queue, with the two stages after the arbiter
+     - 4
+   * - Operation buffer, not yet issued (a record is granted while fewer
+       than seven entries are taken, and four are issued and not decided
+       while one operation is issued in every cycle)
+     - 2
+   * - Total
+     - 17
+
+This gives 15 + 17 = 32 cycles, to which the at-once descriptors ahead at
+the delivery port add their own cycles. Records ahead that leave at once
+are counted both as pipeline slots and at the port.
+
+Every pipeline slot taken by another operation while the MPDU waits adds
+one more cycle. A follow-up of the write stage takes the next free buffer
+entry, so it can be issued ahead of the MPDU even when it is pushed in the
+cycle in which the MPDU is granted. An applied timeout takes three slots,
+its skip or the time operation that skips, then a find and a time
+operation. A skip decided shortly before the handshake can still issue its
+two follow-ups after it. Each follow-up is pushed one cycle after its
+operation is decided, waits for at most seven entries ahead of it and is
+decided four cycles after issue, so both are issued within 24 cycles of
+the skip. With B the bound so counted, the wait W then satisfies
+W <= B + S, where S is the number of sweep checks issued during the wait.
+A due check is granted at most once in ``CHECK_GAP`` = 4 cycles, and a
+check that is not due is granted only in a cycle in which no record or
+group waits, so it is issued before the MPDU could be. S is therefore at
+most W/4 rounded up. The largest W for which W minus W/4 rounded up stays
+within B is 4B/3 rounded down, plus one. With B = 32 this is 43 cycles.
+
+Window moves in the step engine, the issue pauses for its page reads and
+the copies of parked operations are not part of this count. Section 5.10
+gives their cost.
+
 5. Session pipeline
 ===================
 

@@ -798,13 +798,18 @@ tests that measure them are given in the README.
      - Header within 64 cycles of the query, then one beat per cycle
    * - In-order latency
      - An MPDU at its window start, or of a session without an agreement,
-       that is not a fragment, leaves within 32 cycles of its handshake when
+       that is not a fragment, leaves within B cycles of its handshake when
        no release of its session is queued and the host takes every beat,
-       whatever other sessions release. One cycle is added for each
-       descriptor that leaves at once and leaves the delivery port before
-       it, handed over before it or, on another radio, after it, that has
-       not left the delivery port when it is handed over, and three cycles
-       for each such descriptor that belongs to an MSDU made of fragments.
+       whatever other sessions release. B is 32 cycles, plus one cycle for
+       each descriptor that leaves at once and leaves the delivery port
+       before it, handed over before it or, on another radio, after it,
+       that has not left the delivery port when it is handed over, three
+       cycles for each such descriptor that belongs to an MSDU made of
+       fragments, and three cycles for each reorder timeout applied from 24
+       cycles before its handshake until it leaves. When a session whose TID
+       has a nonzero ``REO_TIMEOUT`` holds frames at any time between its
+       handshake and its departure, the bound is 4B/3 rounded down, plus
+       one cycle.
    * - Reorder timeout
      - Section 6.5
    * - Reset sweep
