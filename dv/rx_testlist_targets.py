@@ -42,5 +42,7 @@ RX_TARGET_TESTS += [
 # Three radios at full offer with the timeout sweep and applied timeouts
 # taking session pipeline slots
 RX_TARGET_TESTS += [
-    rx_top_test("rx_latency_sweep_load_design", "test_rx_sweep_load", seed=421, timeout=900),
+    rx_top_test(f"rx_latency_sweep_{name}_design", "test_rx_sweep_load", seed=421 + index,
+                timeout=900, plusargs=(f"+case={name}",))
+    for index, name in enumerate(("load", "burst"))
 ]
