@@ -475,8 +475,11 @@ most W/4 rounded up. The largest W for which W minus W/4 rounded up stays
 within B is 4B/3 rounded down, plus one. With B = 32 this is 43 cycles.
 
 Window moves in the step engine, the issue pauses for its page reads and
-the copies of parked operations are not part of this count. Section 5.10
-gives their cost.
+the copies of parked operations are not part of this count, and section
+5.10 gives their cost. Nor are the eight operations of a station delete
+that passed the arbiter just before the handshake, or the extra passes of
+the other radios while a fragment ahead in the own front end waits for
+room in the fragment queue.
 
 5. Session pipeline
 ===================
