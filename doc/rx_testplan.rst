@@ -608,12 +608,26 @@ applies their timeouts. Its settings are given in the table below.
      - 421
      - Fixed before the first run, so that the run repeats
 
-The bound is held in ``LATENCY_LIMIT`` of the module, as section 12 states
-it. The test passes when every in-order MPDU leaves within that bound plus
-its allowance. The model checks every descriptor and the time of every skip
-(section 6.5) as in the other tests. The test reports the in-order MPDUs,
-the one closest to its bound, the latest, the number past the bound, the
-gaps skipped and the most sessions that held frames at once.
+The bound is the in-order row of section 12 with its timeout and sweep
+terms. The ports show an applied timeout only through the descriptor that
+leaves with a nonzero ``SKIP``, so the test takes the timeout as applied at
+some time from ``REO_TIMEOUT - 1`` ticks after that descriptor's handshake to
+4 cycles before it left, and counts it for every MPDU whose span (from 24
+cycles before its handshake to its departure) meets that interval. This can
+only count more timeouts than were applied. Every TID has a timeout, so the
+sweep term applies while any frame is held during the MPDU's span. The model
+checks every descriptor and the time of every skip (section 6.5) as in the
+other tests. The test reports the in-order MPDUs, the one closest to its
+bound, the latest, the number past the bound, the gaps skipped and the most
+sessions that held frames at once.
+
+``rx_latency_sweep_burst`` (the same module) holds the same row where the
+applied timeouts crowd the session pipeline. Stations 0 to 47 each hold
+frames 1, 3, 5 and 7 of TID 0 behind lost positions, handed over together
+so that their gaps time out together and chain, and then three radios offer
+1,200 in-order MPDUs each of stations 48 to 95 in every cycle, the stations
+of radio ``r`` being those equal to ``r`` modulo 3. The time base and
+windows are those of the load test, and the seed is 425.
 
 3.6 Delivery backpressure
 -------------------------

@@ -39,9 +39,13 @@ RX_TARGET_TESTS += [
     for index, (name, timeout) in enumerate(RX_REVIEWS)
 ]
 
-# In-order latency while the reorder timeout sweep serves 48 sessions
+# In-order latency while the reorder timeout sweep serves 48 sessions, and
+# while the gaps of 48 sessions time out together
 RX_TARGET_TESTS += [
-    rx_top_test("rx_latency_sweep_load", "test_rx_sweep_latency", seed=421, timeout=600),
+    rx_top_test("rx_latency_sweep_load", "test_rx_sweep_latency", seed=421, timeout=600,
+                plusargs=("+case=load",)),
+    rx_top_test("rx_latency_sweep_burst", "test_rx_sweep_latency", seed=425, timeout=900,
+                plusargs=("+case=burst",)),
 ]
 
 # ============================================================================
