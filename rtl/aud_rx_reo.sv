@@ -85,6 +85,7 @@ module aud_rx_reo
   logic               engine;
   logic               queued;
   logic               park;
+  op_t                park_op;
   logic               park_alone;
   logic               parked;
   logic               park_busy;
@@ -248,6 +249,7 @@ module aud_rx_reo
       .i_stale          (stale),
       .i_park_head_sess (head_op.sess),
       .o_park           (park),
+      .o_park_op        (park_op),
       .o_park_alone     (park_alone),
       .o_replay_ok      (replay_ok),
       .o_copy           (copy),
@@ -284,7 +286,7 @@ module aud_rx_reo
       .i_rst_n      (i_rst_n),
       .i_push       (park),
       .i_alone      (park_alone),
-      .i_e_op       (e_op),
+      .i_e_op       (park_op),
       .i_now        (i_now),
       .o_head_valid (head_valid),
       .o_head_op    (head_op),

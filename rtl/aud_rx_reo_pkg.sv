@@ -47,6 +47,7 @@ package aud_rx_reo_pkg;
     op_e               kind;
     logic [SESS_W-1:0] sess;
     desc_t             desc;
+    logic              run;     // skip that goes on with the run of a frame decided at once
     logic              pass;
     status_e           status;
     logic              resv;
@@ -79,6 +80,7 @@ package aud_rx_reo_pkg;
     logic [TIME_W-1:0]              first_time;
     logic                           sweep;
     logic [MAP_ENT-1:0]             mapped;
+    logic [MAP_ENT-1:0]             front;   // page holds position 0 of its block
     logic [MAP_ENT-1:0][PAGE_W-1:0] page;
   } sess_t;
 

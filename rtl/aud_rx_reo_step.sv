@@ -53,6 +53,7 @@ module aud_rx_reo_step
     input  logic [SESS_W-1:0] i_park_head_sess,
     input  logic              i_stale,
     output logic              o_park,
+    output op_t               o_park_op,
     output logic              o_park_alone,
     output logic              o_replay_ok,
     output logic              o_copy,
@@ -349,12 +350,12 @@ module aud_rx_reo_step
 
   assign mapped_after = st_in.mapped & ~((released_any && empty) ? (MAP_ENT'(1) << pg_idx) : '0);
 
-  // The run fills its block and the next block is mapped
-  assign run_on = at_end && st_in.mapped[idx_of(blk_in+1'b1)];
+  // The run fills its block and the next block holds its position 0
+  assign run_on = at_end && st_in.front[idx_of(blk_in+1'b1)];
 
   // The same for the run of a skip, from the page as read, so that the
   // choice between one cycle and the engine does not wait for the step
-  assign skip_on = (mask_now | below(pos_of(seq))) == '1 && st_in.mapped[idx_of(blk_of(seq)+1'b1)];
+  assign skip_on = (mask_now | below(pos_of(seq))) == '1 && st_in.front[idx_of(blk_of(seq)+1'b1)];
 
   // An engine move goes on with the next mapped block up to the target
   assign eng_next = next_mapped(mapped_after, rd_blk_r[1], blk_of(target_r));
@@ -429,6 +430,7 @@ module aud_rx_reo_step
   logic [     BLK_W:0] move_first;
   logic                final_nxt;
   logic [    SN_W-1:0] hold_gap;
+  logic                run_after;
 
   // Start of a move toward target: the start block, the next mapped block,
   // or the target straight away when nothing is held before it
@@ -468,6 +470,7 @@ module aud_rx_reo_step
     move_first    = '0;
     final_nxt     = eng_ctx ? final_r : 1'b0;
     hold_gap      = '0;
+    run_after     = 1'b0;
 
     dir.desc      = op.desc;
     dir.sess      = op.sess;
@@ -504,14 +507,16 @@ module aud_rx_reo_step
             if (blk_of(seq + 1'b1) == blk_of(seq)) begin
               released_step = 1'b1;
               if (run_on) begin
-                read_req = 1'b1;
-                read_blk = blk_of(seq) + 1'b1;
+                run_after = 1'b1;
+                read_req  = 1'b1;
+                read_blk  = blk_of(seq) + 1'b1;
               end else begin
                 done = 1'b1;
               end
-            end else if (st.mapped[idx_of(blk_of(seq+1'b1))]) begin
-              read_req = 1'b1;
-              read_blk = blk_of(seq + 1'b1);
+            end else if (st.front[idx_of(blk_of(seq+1'b1))]) begin
+              run_after = 1'b1;
+              read_req  = 1'b1;
+              read_blk  = blk_of(seq + 1'b1);
             end else begin
               done = 1'b1;
             end
@@ -583,7 +588,8 @@ module aud_rx_reo_step
               follow.desc.seq = st.first_sn;
             end
             done = 1'b1;
-          end else if (expired && st.first_sn == seq) begin
+          end else if (op.run ? st.agr && st.start == seq && held
+                              : expired && st.first_sn == seq) begin
             released_step = 1'b1;
             phase_nxt     = PH_RUN;
             if (skip_on) begin
@@ -604,6 +610,7 @@ module aud_rx_reo_step
           st.last_out = seq;
           st.first    = FIRST_NONE;
           st.mapped   = '0;
+          st.front    = '0;
           done        = 1'b1;
         end
 
@@ -822,6 +829,8 @@ module aud_rx_reo_step
   logic retry;
   logic park;
   logic fail;
+  logic split;
+  op_t  carry;
   logic act;
   logic fin;
   logic eng_done;
@@ -857,8 +866,41 @@ module aud_rx_reo_step
                      && wait_now;
   assign park        = pipe && !go && !copy && !recheck && !queue && !requeue && !retry;
   assign fail        = pipe && replay && !go && !queue;
-  assign act         = decide && go;
-  assign fin         = done && go;
+
+  // A frame at its window start whose run goes on into the next block is
+  // decided at once when the engine cannot be started for it, and only the
+  // rest of the run is queued or parked, as a skip from the new start. The
+  // session then counts as parked or locked, so its later operations still
+  // come after the run. A copy splits only when it can queue, because a
+  // parked rest would go behind the session's later entries.
+  assign split       = pipe && run_after && !stale && !blocked && !free_engine
+                     && (free_next || !copy);
+
+  always_comb begin
+    carry          = '0;
+    carry.kind     = OP_CHECK;
+    carry.sess     = i_e_op.sess;
+    carry.desc.seq = {blk_of(i_e_op.desc.seq) + 1'b1, {POS_W{1'b0}}};
+    carry.run      = 1'b1;
+    carry.pass     = 1'b1;
+  end
+
+  // The find that a split frame's release needs goes out with the frame,
+  // because the rest of the run may find nothing left to release
+  logic split_find;
+  op_t  split_follow;
+
+  assign split_find = split && find && st.first == FIRST_SEARCH;
+
+  always_comb begin
+    split_follow          = '0;
+    split_follow.kind     = OP_FIND;
+    split_follow.sess     = i_e_op.sess;
+    split_follow.desc.seq = st.first_sn;
+  end
+
+  assign act         = decide && (go || split);
+  assign fin         = (done && go) || split;
   assign eng_done    = eng_ctx && done;
   assign eng_upd     = start || eng_ctx;
 
@@ -872,6 +914,7 @@ module aud_rx_reo_step
   assign o_engine      = busy_r;
   assign o_queued      = next_r;
   assign o_park        = park;
+  assign o_park_op     = split ? carry : i_e_op;
   assign o_park_alone  = !done;
   assign o_copy        = pipe && copy;
   assign o_place       = pipe && replay && (go || queue);
@@ -980,8 +1023,8 @@ module aud_rx_reo_step
     // The queued operation starts like a retry after a wait: its page is
     // read and its first decision is taken on arrival
     if (queue) begin
-      next_op_r <= i_e_op;
-      next_st_r <= st_in;
+      next_op_r <= split ? carry : i_e_op;
+      next_st_r <= split ? res.st : st_in;
     end
     if (start) begin
       eng_op_r <= i_e_op;
@@ -991,7 +1034,7 @@ module aud_rx_reo_step
     if (eng_done && next_r) begin
       eng_st_r <= next_st_r;
     end else if (eng_upd) begin
-      eng_st_r <= st;
+      eng_st_r <= res.st;
       target_r <= target_nxt;
     end
     if (eng_done && next_r) begin
@@ -1030,6 +1073,9 @@ module aud_rx_reo_step
     res.pw_page   = res.mw_page;
     res.pw_pos    = pos_of(seq);
     res.pw_slot   = (op.kind == OP_GRP) ? op.slot : i_slot;
+    if (res.mw_en) begin
+      res.st.front[pg_idx] = res.mw_mapped && res.mw_mask[0];
+    end
   end
 
   logic               f_dw_r;
@@ -1071,7 +1117,7 @@ module aud_rx_reo_step
       f_free_r     <= act && free_page;
       f_dir_r      <= act && dir_push;
       f_rel_r      <= act && rel_push;
-      f_follow_r   <= ((act || recheck) && follow_push) || requeue;
+      f_follow_r   <= ((act || recheck) && follow_push) || requeue || split_find;
       f_sweep_r    <= (act && sweep_push) || (recheck && !follow_push);
       f_cmd_done_r <= act && cmd_done;
       f_slot_rel_r <= fin && op.resv && op.kind == OP_MPDU;
@@ -1090,7 +1136,7 @@ module aud_rx_reo_step
     f_rel_data_r.expect_sn <= last_in;
     f_rel_data_r.mask      <= released;
     f_rel_data_r.slots     <= slots_fwd;
-    f_follow_data_r        <= requeue ? i_e_op : follow;
+    f_follow_data_r        <= requeue ? i_e_op : (split_find ? split_follow : follow);
   end
 
   assign o_wr              = wr_r;
@@ -1182,6 +1228,23 @@ module aud_rx_reo_step
       (first && go && st_in.agr && (is_frame || aside) || engine || redo) && mapped_now && !fwd_hit
       |-> pg_rd_mapped && pg_rd_page == page_now)
   else $error("aud_rx_reo_step: page read is stale and nothing forwards it");
+
+  // The front bits follow the page masks, and only mapped entries have one
+  a_front_page :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (first && (go || split) && st_in.agr && (is_frame || aside) || engine || redo) && mapped_now
+      |-> st_in.front[pg_idx] == mask_now[0])
+  else $error("aud_rx_reo_step: front bit differs from the page");
+
+  a_front_mapped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      act |-> (res.st.front & ~res.st.mapped) == '0)
+  else $error("aud_rx_reo_step: front bit of an entry not in use");
+
+  a_split_decided :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      split |-> act && dir_push && !done && (queue || park))
+  else $error("aud_rx_reo_step: frame split from its run without its own decision");
 
   a_frame_in_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

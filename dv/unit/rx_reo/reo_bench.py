@@ -144,6 +144,8 @@ class Bench:
         self.latency = []
         self.rel_cycles = []
         self.sent_cycle = {}
+        self.taken_cycle = {}
+        self.dir_wait = {}  # frame: cycles from its input handshake to its direct entry
 
     # ------------------------------------------------------------------------
     # Reset and clock
@@ -405,6 +407,8 @@ class Bench:
                         or self.dir_ready_rate < 1 or self.rel_ready_rate < 1, \
                         f"frame {item['frame']} waited {item['waited']} cycles at the input"
             if rec_item is not None and int(dut.o_rec_ready.value):
+                if rec_item["frame"]:
+                    self.taken_cycle[rec_item["frame"]] = self.cycle
                 rec_item["apply"](rec_item["resv"])
                 if rec_item["resv"]:
                     self.expect_slot_resv += 1
@@ -445,6 +449,8 @@ class Bench:
         frame = desc["addr"]
         if frame in self.sent_cycle:
             self.latency.append(self.cycle - self.sent_cycle.pop(frame))
+        if frame in self.taken_cycle:
+            self.dir_wait[frame] = self.cycle - self.taken_cycle.pop(frame)
         if entry["agr"]:
             self.out.setdefault(entry["sess"], []).append((frame, entry["status"], entry["skip"]))
         else:

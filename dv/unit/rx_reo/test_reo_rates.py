@@ -5,7 +5,7 @@
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly
 
-from unit.rx_reo.reo_bench import SLOT_W, start
+from unit.rx_reo.reo_bench import DESC, SESS_W, SLOT_W, Layout, sess_of, start
 
 WATCHDOG_US = 600
 
@@ -18,8 +18,15 @@ OP_MPDU, OP_GRP, OP_BAR, OP_ADD, OP_DEL, OP_CHECK, OP_FIND, OP_TIME = range(8)
 # slot, resv and status
 PASS_BIT = 16 + 1 + 1 + 1 + 2 + SLOT_W + 1 + 3
 
+# Top fields of an operation at the decide stage
+OP_TOP = Layout(("kind", 3), ("sess", SESS_W), ("desc", DESC.width))
+
 # In-order frames of this session measure the record rate
 STREAM = (15, 7)
+
+# Handshake to direct entry of an in-order frame: the 7 cycles of the stages,
+# and up to three operations or paused issue cycles ahead of it
+IN_ORDER_LIMIT = 10
 
 
 class SlotCount:
@@ -249,6 +256,84 @@ async def test_rate_bar_moves(dut):
                   " direct queue", len(sessions), worst)
     assert worst <= 10, f"an in-order frame reached the direct queue {worst} cycles after its record"
     bench.check()
+
+
+class EngineAtDecide:
+    """State of the step engine and the park queue when a frame of one of the
+    watched sessions first reaches the decide stage."""
+
+    def __init__(self, dut, frames):
+        self.dut = dut
+        self.frames = frames  # (sess, seq)
+        self.seen = {}
+
+    async def run(self):
+        step = self.dut.u_reo.u_step
+        park = self.dut.u_reo.u_park
+        below = len(step.i_e_op) - OP_TOP.width
+        while True:
+            await FallingEdge(self.dut.i_clk)
+            await ReadOnly()
+            if not int(step.i_e_valid.value):
+                continue
+            op = OP_TOP.unpack(int(step.i_e_op.value) >> below)
+            key = (op["sess"], DESC.unpack(op["desc"])["seq"])
+            if op["kind"] == OP_MPDU and key in self.frames and key not in self.seen:
+                self.seen[key] = (int(step.busy_r.value), int(step.next_r.value),
+                                  int(park.o_count.value))
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_in_order_beside_engine(dut):
+    """Frames at their window start whose run may go on into another mapped
+    page, decided while BlockAckReqs of 12 other sessions hold the step engine,
+    one queued for it and the rest parked. Each frame reaches the direct queue
+    within IN_ORDER_LIMIT cycles of its handshake, whether its next position
+    lies on another page that holds a later frame only, or a run follows."""
+    bench = await start(dut, 39)
+    movers = [(sta, 1) for sta in range(2, 14)]
+    for sta, tid in movers:
+        bench.add(sta, tid, 0, WIN_1024)
+        for offset in (5, 200, 400, 600, 800, 1000):
+            bench.mpdu(sta, tid, offset)
+
+    # (session, start, frames held): the next page holds a later frame only,
+    # a run on the next page, a run to the end of the start's page and on
+    cases = [((15, 0), 63, (70,)),
+             ((15, 1), 127, (128, 129, 130, 200)),
+             ((15, 2), 300, tuple(range(301, 322)) + (400,))]
+    for (sta, tid), first, held in cases:
+        bench.add(sta, tid, first, WIN_1024)
+        for seq in held:
+            bench.mpdu(sta, tid, seq)
+    await bench.settle()
+
+    watch = EngineAtDecide(dut, {(sess_of(*key), first) for key, first, _ in cases})
+    cocotb.start_soon(watch.run())
+    for index, (sta, tid) in enumerate(movers):
+        bench.bar(sta, tid, 1024 + 64 * index)
+    while bench.recs:
+        await bench.cycles(1)
+    frames = {}
+    for key, first, _ in cases:
+        await bench.cycles(20)
+        frames[key] = bench.mpdu(*key, first)
+    await bench.settle()
+    bench.check()
+
+    for key, first, held in cases:
+        dut._log.info("frame at window start %d of session %s, %d held: engine busy, queued,"
+                      " parked %s at the decide stage, %s cycles to the direct queue",
+                      first, key, len(held), watch.seen.get((sess_of(*key), first)),
+                      bench.dir_wait.get(frames[key]))
+    for key, first, _ in cases:
+        engine = watch.seen.get((sess_of(*key), first))
+        wait = bench.dir_wait.get(frames[key])
+        assert engine is not None and engine[0] and (engine[1] or engine[2]), \
+            f"frame {first} of session {key} met no engine operation ahead of it: {engine}"
+        assert wait is not None and wait <= IN_ORDER_LIMIT, \
+            f"frame {first} of session {key} reached the direct queue {wait} cycles after its" \
+            f" handshake"
 
 
 class InputLoss:
