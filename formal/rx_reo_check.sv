@@ -821,7 +821,8 @@ module rx_reo_check
           && follow.slot == first_slot[s];
       find_queued[s] = (u_reo.u_step.f_follow_r && follow.kind == OP_FIND
           && follow.sess == SESS_W'(s) && follow.desc.seq == sessions[s].first_sn)
-          || (eng_live && u_reo.u_step.find_r && eng_op.sess == SESS_W'(s));
+          || (eng_live && (u_reo.u_step.find_r || eng_op.run) && eng_op.sess == SESS_W'(s))
+          || (next_live && next_op.run && next_op.sess == SESS_W'(s));
       for (int i = 0; i < OPBUF_DEPTH; i++) begin
         entry = u_reo.u_issue.entry_r[i];
         if (op_live[i] && entry.sess == SESS_W'(s)) begin

@@ -47,13 +47,13 @@ package aud_rx_reo_pkg;
     op_e               kind;
     logic [SESS_W-1:0] sess;
     desc_t             desc;
-    logic              run;     // skip that goes on with the run of a frame decided at once
     logic              pass;
     status_e           status;
     logic              resv;
     logic [SLOT_W-1:0] slot;
     logic [WINC_W-1:0] win;
     logic              flush;   // delete with status flushed
+    logic              run;     // skip that goes on with the run of a frame decided at once
     logic              last;    // last operation of a command
     logic              replay;  // copy of a parked operation
     logic [TIME_W-1:0] parked;  // TIME when a copy's operation parked

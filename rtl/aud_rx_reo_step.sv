@@ -885,12 +885,14 @@ module aud_rx_reo_step
     carry.pass     = 1'b1;
   end
 
-  // The find that a split frame's release needs goes out with the frame,
-  // because the rest of the run may find nothing left to release
+  // A parked rest of a run may find nothing left to release, so the find
+  // that the frame's own release needs goes out with the frame. A queued
+  // rest always releases and queues the find itself, because its session is
+  // locked until then.
   logic split_find;
   op_t  split_follow;
 
-  assign split_find = split && find && st.first == FIRST_SEARCH;
+  assign split_find = split && !free_next && find && st.first == FIRST_SEARCH;
 
   always_comb begin
     split_follow          = '0;

@@ -14,9 +14,9 @@ WIN_1024 = 3
 
 OP_MPDU, OP_GRP, OP_BAR, OP_ADD, OP_DEL, OP_CHECK, OP_FIND, OP_TIME = range(8)
 
-# Bit of the pass flag of an operation, above the park time, replay, last, flush, win,
-# slot, resv and status
-PASS_BIT = 16 + 1 + 1 + 1 + 2 + SLOT_W + 1 + 3
+# Bit of the pass flag of an operation, above the park time, replay, last, run, flush,
+# win, slot, resv and status
+PASS_BIT = 16 + 1 + 1 + 1 + 1 + 2 + SLOT_W + 1 + 3
 
 # Top fields of an operation at the decide stage
 OP_TOP = Layout(("kind", 3), ("sess", SESS_W), ("desc", DESC.width))
