@@ -46,6 +46,7 @@ type
     start: sn_t;
     last_out: sn_t;
     mapped: array[idx_t] of boolean;
+    front: array[idx_t] of boolean;
     page: array[idx_t] of page_t;
     first: first_e;
     first_sn: sn_t;
@@ -502,6 +503,7 @@ begin
     else
       r.mw_mapped := true;
     endif;
+    st.front[i] := r.mw_mapped & r.mw_mask[0];
     -- the find that follows looks for the next first held frame from this
     -- block; a page emptied and kept for a hold counts as unmapped here
     find := true;
@@ -565,6 +567,7 @@ begin
   endif;
   assert !r.mw_mask[pos_of(n)] "hold on a held position";
   r.mw_mask[pos_of(n)] := true;
+  st.front[i] := r.mw_mask[0];
   r.mw_page := pg;
   r.pw_valid := true;
   r.pw_page := pg;
@@ -699,12 +702,12 @@ begin
       phase := PH_RUN;
       if b = blk_of(op.sn) then
         step(r, st, find, at_end, b, st.start, pd, false);
-        if at_end & st.mapped[idx_of_blk((b + 1) % BLOCKS)] then
+        if at_end & st.front[idx_of_blk((b + 1) % BLOCKS)] then
           engine_read(st, (b + 1) % BLOCKS);
         else
           done := true;
         endif;
-      elsif st.mapped[idx_of_blk(b)] then
+      elsif st.front[idx_of_blk(b)] then
         engine_read(st, b);
       else
         done := true;
@@ -777,7 +780,7 @@ begin
       b := blk_of(op.sn);
       phase := PH_RUN;
       run_full := forall p: pos_t do p < pos_of(op.sn) | pd.mask[p] endforall
-                  & st.mapped[idx_of_blk((b + 1) % BLOCKS)];
+                  & st.front[idx_of_blk((b + 1) % BLOCKS)];
       step(r, st, find, at_end, b, op.sn, pd, false);
       if run_full then
         engine_read(st, (b + 1) % BLOCKS);
@@ -799,6 +802,7 @@ begin
     st.last_out := op.sn;
     for j: idx_t do
       st.mapped[j] := false;
+      st.front[j] := false;
     endfor;
     undefine st.page;
     st.first := FIRST_NONE;
@@ -822,7 +826,7 @@ begin
       if st.agr & overdue then
         b := blk_of(op.sn);
         run_full := forall p: pos_t do p < pos_of(op.sn) | pd.mask[p] endforall
-                    & st.mapped[idx_of_blk((b + 1) % BLOCKS)];
+                    & st.front[idx_of_blk((b + 1) % BLOCKS)];
         if !run_full then
           step(r, st, find, at_end, b, op.sn, pd, false);
         else
@@ -854,7 +858,7 @@ begin
       step(r, st, find, at_end, k, target, pd, false);
     endif;
     if at_end then
-      if st.mapped[idx_of_blk((k + 1) % BLOCKS)] then
+      if st.front[idx_of_blk((k + 1) % BLOCKS)] then
         phase := PH_RUN;
         engine_read(st, (k + 1) % BLOCKS);
       else
@@ -928,6 +932,7 @@ begin
   sess.first := FIRST_NONE;
   for i: idx_t do
     sess.mapped[i] := false;
+    sess.front[i] := false;
   endfor;
   undefine mask;
   undefine pslot;
@@ -1445,6 +1450,14 @@ begin
   return found;
 end;
 
+function arch_front(i: idx_t): boolean;
+var
+  st: sess_rec;
+begin
+  st := arch();
+  return st.front[i];
+end;
+
 function arch_any_mapped(): boolean;
 begin
   return exists i: idx_t do arch_mapped(i) endexists;
@@ -1472,3 +1485,6 @@ invariant "nothing held without a first frame"
 
 invariant "a search has a held frame to find, in the block it names when ahead"
   arch_first() = FIRST_SEARCH -> search_ok();
+
+invariant "a front bit tells that its page holds position 0"
+  forall i: idx_t do arch_front(i) = held_at(i, 0) endforall;
