@@ -428,7 +428,8 @@ that no other operation needs, and the operations of other sessions that
 finish in one cycle are decided between its steps. An operation that needs
 the engine while it is taken is parked in a queue of its own, together with
 the later operations of its session, and the pipeline goes on with the
-operations behind it.
+operations behind it. A frame at its window start is decided at once even
+then, and only the rest of its run waits for the engine.
 
 5.1 Operations
 --------------
@@ -467,8 +468,10 @@ again. The operations are listed below.
      - Timeout sweep
      - Queue a skip when the first held frame has waited the timeout
    * - Skip
-     - Follow-up of a check or a time operation
-     - Release of the run from the first held frame
+     - Follow-up of a check or a time operation, or the rest of the run of
+       a frame at its window start (5.5)
+     - Release of the run from the first held frame, or from the start for
+       the rest of a run
    * - Find
      - Follow-up of a release or a find
      - First held frame on the page of the block named in the state, or the
@@ -541,7 +544,7 @@ when nothing waits ahead of it.
 5.3 Session state
 -----------------
 
-The state of the 8,192 sessions is kept in one ``aud_ram_1r1w`` of 266 bits
+The state of the 8,192 sessions is kept in one ``aud_ram_1r1w`` of 282 bits
 per session. Its fields are listed below.
 
 .. list-table:: Session state
@@ -579,12 +582,18 @@ per session. Its fields are listed below.
    * - ``mapped``
      - 16
      - Map entries in use
+   * - ``front``
+     - 16
+     - Map entries whose page holds position 0 of its block
    * - ``page``
      - 16 x 12
      - Page of each map entry
 
 A session holds frames exactly when one of its map entries is in use,
 because a page is freed in the step that empties it. No held count is kept.
+The ``front`` bit of an entry is written with every mask write and unmap of
+that entry, so a run can tell from the state whether it goes on into the
+next block.
 After reset an address sweep writes every session to zero in 8,192 cycles
 and then raises ``o_init_done``. An add writes its session whole, apart from
 the sweep flag, which stays with the FIFO entry.
@@ -609,7 +618,9 @@ the same rule.
 A frame under an agreement is decided by ``d = (n - s) mod 4096`` as the
 specification's section 6.1 states. A frame at ``s`` leaves as a direct
 entry with ``skip = n - last_out``, and the run behind it is released in the
-same cycle when it starts in the frame's own block. A frame inside the
+same cycle when it starts in the frame's own block. The run goes on into the
+next block only when that block's ``front`` bit is set, and otherwise the
+frame is done in its first cycle. A frame inside the
 window is held when its reservation is present and its position is free. The
 hold takes the offered slot, and the offered page when the map entry is not
 in use. The record's reservations are released at the write stage, one cycle
@@ -645,6 +656,22 @@ lost positions, one frame at a time, therefore never takes the engine. Its
 frames would otherwise park one behind the other, and the parked operations
 of other sessions would wait behind the whole chain.
 
+When the run of a frame at ``s`` goes on into the next block and the engine
+cannot be started for it, because the engine is taken or other operations
+are parked, the frame is still decided in its first cycle. Its direct entry
+and the release in its own block are pushed, and the start moves to the
+next block. Only the rest of the run is queued for the engine, or parked when
+an operation is queued already, as a skip with the ``run`` flag set and the
+new start as its sequence number. The rest releases the run from the start
+when the start is still its sequence number and that position is held, and
+does nothing otherwise. Its session stays locked or parked until it is
+done, so the session's later operations come after the run. A copy is split
+in this way only when its rest can be queued, because a parked rest would
+go behind the session's later entries. When the rest is parked, the find
+that the frame's own release needs is pushed with the frame, because the
+rest may find its run released already. A queued rest always releases and
+pushes the find itself.
+
 A hold waits when the store has no slot or page on offer, and an operation
 that can push a delivery entry waits while a delivery queue has no room. A
 waiting operation is handed to the engine when the engine is free, which
@@ -676,7 +703,7 @@ positions released, all 64 page slots as read and forwarded, and
 step that empties a page frees and unmaps it (RX-01).
 
 After a step the engine goes on with the next block. A run that fills its
-block continues into the next block when that block's entry is mapped. A
+block continues into the next block when that block's ``front`` bit is set. A
 move goes on with the next mapped block no later than the target's block,
 found by a find-first-set over the 16 map entries, and when there is none
 the start moves to the target. A move therefore visits at most 17 blocks.
@@ -729,6 +756,10 @@ stage is handled as listed below, in order of precedence.
    * - Copy or operation with nothing parked that needs the engine, engine
        free
      - Starts the engine
+   * - Frame at its window start whose run goes on into the next block,
+       other than a copy while an operation is queued
+     - Decided at once, the rest of its run queued for the engine when
+       nothing is queued and parked otherwise (5.5)
    * - Copy or operation with nothing parked that needs the engine, nothing
        queued for it
      - Queued with its state, session locked
@@ -767,7 +798,9 @@ written into the queue one cycle after the decision. Checks, finds and time
 operations never park, and a skip parks only to wait for the engine. They
 decide only on the state they read and are ignored once the frame or block
 that they name has changed, so they may change places with the frames of a
-parked session. A skip put back keeps its session's place in the sweep. A
+parked session. While the rest of a run waits, the start position is held.
+A find then takes it as the first held frame, and a skip or time operation
+that releases the run from it leaves the rest nothing to do. A skip put back keeps its session's place in the sweep. A
 check is not put back, because the sweep would then fill the buffer with
 checks of locked sessions. Commands park while the engine works or anything
 is parked, so that a command ends after the deletes before it.
@@ -834,8 +867,8 @@ none. The skip takes over the session's place in the sweep (``last`` set)
 and pushes it back or clears the flag when it ends. It reads the page of its
 frame at C and, when the state still names that frame as known and overdue,
 moves the start to it and releases the run in one cycle. Only a run that
-fills its block and goes on into the next mapped block continues in the
-engine.
+fills its block and goes on into a next block whose ``front`` bit is set
+continues in the engine.
 
 A time operation whose frame has waited ``REO_TIMEOUT`` already when its
 time arrives releases the run from it in the same cycle, on the page read
@@ -922,6 +955,12 @@ ready in every cycle.
        with a frame held further on the start's page, 8 sessions
      - 320 frames in 320 cycles
      - ``rx_reo_rates``
+   * - Frames at their window start whose next position lies on another
+       mapped page, with a later frame or a run held there, while
+       BlockAckReqs of other sessions hold the engine with or without
+       operations queued and parked, input handshake to ``o_dir_valid``
+     - 7 cycles
+     - ``rx_reo_rates``
 
 In the full-size synthesis of the receive engine at the slow corner, the
 unit's latest path runs from the engine's last block read to the block it
@@ -956,15 +995,18 @@ Assertions check that inputs and delivery entries hold under backpressure,
 that a slot or page is taken only when offered, that a release clears only
 held positions, that a page is freed only with an empty mask, that the start
 never moves back, that a move's target is after the start, that a page read
-missed by no forwarding is the one mapped, that the moved frame lands in the
-window, that the buffer, queues and sweep FIFO never overflow, that a flush
+missed by no forwarding is the one mapped, that each ``front`` bit matches
+its page and is set only for an entry in use, that the moved frame lands in
+the window, that the buffer, queues and sweep FIFO never overflow, that a flush
 or retire names an issued operation, and that the two delivery queue heads
 never wait for each other. Beside the engine they check that no operation of
 a locked session is decided, that an engine step and an operation never
 meet at the decide stage, that an operation decided beside the engine ends
 in its cycle and is not a command, that each operation at the decide stage
 has exactly one outcome, that the queued operation belongs to another
-session, and that the engine never reads beside an operation at C. For the
+session, that a frame split from its run is decided in its cycle with the
+rest queued or parked, and that the engine never reads beside an operation
+at C. For the
 park queue they check that only frames, BlockAckReqs, commands and skips
 park, that the engine is taken past parked operations only by a copy or a
 wait of an unparked session, that the queue never overflows, that a copy

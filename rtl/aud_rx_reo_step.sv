@@ -576,7 +576,8 @@ module aud_rx_reo_step
         // A sweep check that finds its first held frame overdue queues the
         // skip and hands it the session's place in the sweep (last set).
         // The skip decides again on the state it reads and releases the run
-        // from that frame on the page read for it.
+        // from that frame on the page read for it. The rest of a run (run
+        // set) releases from the start while the start is still its frame.
         OP_CHECK: begin
           if (!op.pass) begin
             if (expired) begin

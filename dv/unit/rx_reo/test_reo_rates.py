@@ -286,51 +286,65 @@ class EngineAtDecide:
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_in_order_beside_engine(dut):
     """Frames at their window start whose run may go on into another mapped
-    page, decided while BlockAckReqs of 12 other sessions hold the step engine,
-    one queued for it and the rest parked. Each frame reaches the direct queue
-    within IN_ORDER_LIMIT cycles of its handshake, whether its next position
-    lies on another page that holds a later frame only, or a run follows."""
+    page, decided while BlockAckReqs of other sessions hold the step engine.
+    First 12 BlockAckReqs keep one operation queued or others parked, then a
+    single one holds the engine with nothing queued. Each frame reaches the
+    direct queue within IN_ORDER_LIMIT cycles of its handshake, whether its
+    next position lies on another page that holds a later frame only, or a
+    run follows."""
     bench = await start(dut, 39)
-    movers = [(sta, 1) for sta in range(2, 14)]
+    movers = [(sta, 1) for sta in range(2, 15)]
     for sta, tid in movers:
         bench.add(sta, tid, 0, WIN_1024)
         for offset in (5, 200, 400, 600, 800, 1000):
             bench.mpdu(sta, tid, offset)
 
-    # (session, start, frames held): the next page holds a later frame only,
-    # a run on the next page, a run to the end of the start's page and on
-    cases = [((15, 0), 63, (70,)),
-             ((15, 1), 127, (128, 129, 130, 200)),
-             ((15, 2), 300, tuple(range(301, 322)) + (400,))]
-    for (sta, tid), first, held in cases:
+    # (session, start, frames held, more engine operations ahead): the next
+    # page holds a later frame only, a run on the next page, a run to the
+    # end of the start's page and on, and a run on the next page beside one
+    # move alone
+    cases = [((15, 0), 63, (70,), True),
+             ((15, 1), 127, (128, 129, 130, 200), True),
+             ((15, 2), 300, tuple(range(301, 322)) + (400,), True),
+             ((15, 3), 191, (192, 193, 260), False)]
+    for (sta, tid), first, held, _ in cases:
         bench.add(sta, tid, first, WIN_1024)
         for seq in held:
             bench.mpdu(sta, tid, seq)
     await bench.settle()
 
-    watch = EngineAtDecide(dut, {(sess_of(*key), first) for key, first, _ in cases})
+    watch = EngineAtDecide(dut, {(sess_of(*key), first) for key, first, _, _ in cases})
     cocotb.start_soon(watch.run())
-    for index, (sta, tid) in enumerate(movers):
+    for index, (sta, tid) in enumerate(movers[:-1]):
         bench.bar(sta, tid, 1024 + 64 * index)
     while bench.recs:
         await bench.cycles(1)
     frames = {}
-    for key, first, _ in cases:
-        await bench.cycles(20)
-        frames[key] = bench.mpdu(*key, first)
+    for key, first, _, crowded in cases:
+        if crowded:
+            await bench.cycles(20)
+            frames[key] = bench.mpdu(*key, first)
+    await bench.settle()
+    bench.bar(*movers[-1], 1024)
+    while bench.recs:
+        await bench.cycles(1)
+    await bench.cycles(4)
+    for key, first, _, crowded in cases:
+        if not crowded:
+            frames[key] = bench.mpdu(*key, first)
     await bench.settle()
     bench.check()
 
-    for key, first, held in cases:
+    for key, first, held, _ in cases:
         dut._log.info("frame at window start %d of session %s, %d held: engine busy, queued,"
                       " parked %s at the decide stage, %s cycles to the direct queue",
                       first, key, len(held), watch.seen.get((sess_of(*key), first)),
                       bench.dir_wait.get(frames[key]))
-    for key, first, _ in cases:
+    for key, first, _, crowded in cases:
         engine = watch.seen.get((sess_of(*key), first))
         wait = bench.dir_wait.get(frames[key])
-        assert engine is not None and engine[0] and (engine[1] or engine[2]), \
-            f"frame {first} of session {key} met no engine operation ahead of it: {engine}"
+        assert engine is not None and engine[0] and bool(engine[1] or engine[2]) == crowded, \
+            f"frame {first} of session {key} did not meet the engine as intended: {engine}"
         assert wait is not None and wait <= IN_ORDER_LIMIT, \
             f"frame {first} of session {key} reached the direct queue {wait} cycles after its" \
             f" handshake"
