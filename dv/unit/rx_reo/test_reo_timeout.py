@@ -3,14 +3,19 @@
 # ============================================================================
 
 import cocotb
+from cocotb.triggers import FallingEdge, ReadOnly
 
-from unit.rx_reo.reo_bench import start
+from unit.rx_reo.reo_bench import TIME_W, start
 
 # Simulated-time watchdog of every test
 WATCHDOG_US = 400
 
 WIN_64 = 0
 WIN_256 = 1
+WIN_1024 = 3
+
+OP_CHECK = 5
+RUN_BIT = TIME_W + 2  # run flag of an operation, above the park time, replay and last
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
@@ -162,3 +167,65 @@ async def test_time_fill_with_queue_full(dut):
     bench.model.expire(sess, bench.now, timeout)
     await bench.settle()
     bench.check()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_rest_of_run_after_timeout(dut):
+    """A frame at its window start whose run goes on into the next page is
+    decided while BlockAckReqs of 12 other sessions hold the step engine, so
+    the rest of its run parks. The frame at the new start times out and is
+    released by its skip before the rest of the run is issued again, which
+    then finds nothing to release."""
+    bench = await start(dut, 16)
+    timeout = 25
+    tick = 4
+    sta, tid = 9, 2
+    sess = sta * 8 + tid
+    bench.timeout = [0] * 8
+    bench.timeout[tid] = timeout
+    bench.tick_cycles = tick
+    dut.i_timeout.value = timeout << (TIME_W * tid)
+
+    movers = [(mover, 1) for mover in range(2, 14)]
+    for mover in movers:
+        bench.add(*mover, 0, WIN_1024)
+        for offset in (5, 200, 400, 600, 800, 1000):
+            bench.mpdu(*mover, offset)
+    bench.add(sta, tid, 63, WIN_1024)
+    await bench.settle()
+
+    # decisions of the rest of a run: whether each released
+    rests = []
+
+    async def watch():
+        step = dut.u_reo.u_step
+        width = len(step.op)
+        while True:
+            await FallingEdge(dut.i_clk)
+            await ReadOnly()
+            word = int(step.op.value)
+            if (int(step.act.value) and int(step.decide.value) and word >> (width - 3) == OP_CHECK
+                    and word >> RUN_BIT & 1):
+                rests.append((bench.cycle, int(step.released_step.value)))
+
+    cocotb.start_soon(watch())
+    bench.mpdu(sta, tid, 64)
+    await bench.cycles(10)
+    for index, mover in enumerate(movers):
+        bench.bar(*mover, 1024 + 64 * index)
+    while bench.recs:
+        await bench.cycles(1)
+    await bench.cycles(10)
+    bench.mpdu(sta, tid, 63)
+    released = None
+    while released is None:
+        await bench.cycles(1)
+        if len(bench.out.get(sess, [])) >= 2:
+            released = bench.cycle
+    await bench.settle()
+    bench.check()
+    dut._log.info("frame at the new start released at cycle %d, rest of the run decided %s",
+                  released, rests)
+    assert rests, "the rest of the run was never decided"
+    assert all(cycle > released and not step for cycle, step in rests), \
+        f"the rest of the run released again or ran before the timeout: {rests}"
