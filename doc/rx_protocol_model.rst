@@ -245,7 +245,8 @@ Constants changed                Result                            States    Tim
 
 ``model/rx_pipe.m`` is a cycle model of the session pipeline of
 ``aud_rx_reo`` for one session. It holds every table of the pipeline: the
-session state (start, ``last_out``, map, first held frame), the page masks,
+session state (start, ``last_out``, map with its front bits, first held
+frame), the page masks,
 the banked page slots, the free pages and free slots of the store, and the
 slot contents as a checker record. One rule is one clock cycle. In it the
 output unit takes or stalls, the RAM reads see the tables as they stand
@@ -338,6 +339,10 @@ that no queue or buffer overflows.
        sequence number after it
    * - Window
      - Held frames lie inside the window, and a mapped page holds a frame
+   * - Front bits
+     - The front bit of each map entry is set exactly when its page holds
+       position 0, so a run goes on into the next block only when it has
+       a frame to release there
    * - First held frame
      - A known or pending first frame is held and is the lowest held,
        nothing is held when none is known, and a search has a held frame
@@ -359,11 +364,11 @@ given below.
    * - Quantity
      - Value
    * - States
-     - 1,822,423
+     - 1,835,013
    * - Rules fired
-     - 3,709,107
+     - 3,738,313
    * - Time with two checker threads
-     - 155 s
+     - 104 s
 
 The runs found the cases below. None is a fault of the pipeline, and each
 is a test of the unit testbench.
