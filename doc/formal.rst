@@ -535,8 +535,8 @@ an agreement holds nothing. With the first frame known, the state holds its
 sequence number and the arrival time stored with its slot. With it pending,
 a time operation for that frame and slot is queued, or the engine will
 queue one when it is done. During a search a find operation for the block
-that the state names is queued, or the engine will queue one when it is
-done, and a block that a find left ahead of the start holds the first held
+that the state names is queued, or the engine or the rest of a run queued
+for it will queue one when it is done, and a block that a find left ahead of the start holds the first held
 frame. ``a_sweep_member`` keeps each holding session in the
 sweep, and ``rx_reo_sweep`` bounds the wait for its check. The time that a
 check's skip and its release take, which the 64 cycles cover, is not proved.

@@ -804,8 +804,9 @@ module rx_reo_check
   // The session state names that frame and its time once it is known. A
   // frame still pending has its time operation queued, at the write stage
   // or in the buffer, and a search its find operation, there or still to
-  // come from the engine. A search that a find left on a block ahead of the
-  // start names the block of the frame.
+  // come from the engine or from the rest of a run queued for it. A search
+  // that a find left on a block ahead of the start names the block of the
+  // frame.
   logic [N_SESS-1:0] time_queued;
   logic [N_SESS-1:0] find_queued;
   logic [N_SESS-1:0] first_ok;
