@@ -593,10 +593,9 @@ A session holds frames exactly when one of its map entries is in use,
 because a page is freed in the step that empties it. No held count is kept.
 The ``front`` bit of an entry is written with every mask write and unmap of
 that entry, so a run can tell from the state whether it goes on into the
-next block.
-After reset an address sweep writes every session to zero in 8,192 cycles
-and then raises ``o_init_done``. An add writes its session whole, apart from
-the sweep flag, which stays with the FIFO entry.
+next block. After reset an address sweep writes every session to zero in
+8,192 cycles and then raises ``o_init_done``. An add writes its session
+whole, apart from the sweep flag, which stays with the FIFO entry.
 
 5.4 Forwarding
 --------------
@@ -620,21 +619,20 @@ specification's section 6.1 states. A frame at ``s`` leaves as a direct
 entry with ``skip = n - last_out``, and the run behind it is released in the
 same cycle when it starts in the frame's own block. The run goes on into the
 next block only when that block's ``front`` bit is set, and otherwise the
-frame is done in its first cycle. A frame inside the
-window is held when its reservation is present and its position is free. The
-hold takes the offered slot, and the offered page when the map entry is not
-in use. The record's reservations are released at the write stage, one cycle
-after the take, so the slot and page count as taken and reserved for that
-cycle, which can only delay another reservation. Releasing them in the cycle
-of the take put the whole decision on the path to the input unit's counters,
-which missed the clock in synthesis. The descriptor
-is written with the current ``TIME`` (a group's descriptor is written again
-with it, so its time is that of the hold), the page slot is written and the
-mask bit set. A hold before the first held frame, or the first hold of a
-session, becomes the first held frame (5.7). A frame after the window starts
-a move to ``n - W + 1``. Once the move and its run are done the frame is
-decided again. It then lands inside the window, or is delivered when the
-run reached it.
+frame is done in its first cycle. A frame inside the window is held when its
+reservation is present and its position is free. The hold takes the offered
+slot, and the offered page when the map entry is not in use. The record's
+reservations are released at the write stage, one cycle after the take, so
+the slot and page count as taken and reserved for that cycle, which can only
+delay another reservation. Releasing them in the cycle of the take put the
+whole decision on the path to the input unit's counters, which missed the
+clock in synthesis. The descriptor is written with the current ``TIME`` (a
+group's descriptor is written again with it, so its time is that of the
+hold), the page slot is written and the mask bit set. A hold before the
+first held frame, or the first hold of a session, becomes the first held
+frame (5.7). A frame after the window starts a move to ``n - W + 1``. Once
+the move and its run are done the frame is decided again. It then lands
+inside the window, or is delivered when the run reached it.
 
 A move whose blocks from ``s`` to ``n - W + 1`` span fewer than 16 blocks,
 and whose only mapped entry among them is the frame's own, is decided in the
@@ -659,18 +657,21 @@ of other sessions would wait behind the whole chain.
 When the run of a frame at ``s`` goes on into the next block and the engine
 cannot be started for it, because the engine is taken or other operations
 are parked, the frame is still decided in its first cycle. Its direct entry
-and the release in its own block are pushed, and the start moves to the
-next block. Only the rest of the run is queued for the engine, or parked when
-an operation is queued already, as a skip with the ``run`` flag set and the
-new start as its sequence number. The rest releases the run from the start
-when the start is still its sequence number and that position is held, and
-does nothing otherwise. Its session stays locked or parked until it is
-done, so the session's later operations come after the run. A copy is split
-in this way only when its rest can be queued, because a parked rest would
-go behind the session's later entries. When the rest is parked, the find
-that the frame's own release needs is pushed with the frame, because the
-rest may find its run released already. A queued rest always releases and
-pushes the find itself.
+and the release in its own block are pushed, and the start moves to the next
+block. Only the rest of the run waits, as a skip with the ``run`` flag set
+and the new start as its sequence number. It is queued for the engine where
+the frame itself could have been queued, and parked otherwise. The rest
+releases the run from the start when the start is still its sequence number
+and that position is held, and does nothing otherwise. Its session stays
+locked or parked until it is done, so the session's later operations come
+after the run. A copy is split in this way only when its rest can be queued,
+because a parked rest would go behind the session's later entries. When the
+rest is parked, the find that the frame's own release needs is pushed with
+the frame, because the rest may find its run released already. A queued rest
+always releases and pushes the find itself. While the rest waits, the start
+position is held. A find then takes it as the first held frame, and a skip
+or time operation that releases the run from it leaves the rest nothing to
+do.
 
 A hold waits when the store has no slot or page on offer, and an operation
 that can push a delivery entry waits while a delivery queue has no room. A
@@ -703,8 +704,8 @@ positions released, all 64 page slots as read and forwarded, and
 step that empties a page frees and unmaps it (RX-01).
 
 After a step the engine goes on with the next block. A run that fills its
-block continues into the next block when that block's ``front`` bit is set. A
-move goes on with the next mapped block no later than the target's block,
+block continues into the next block when that block's ``front`` bit is set.
+A move goes on with the next mapped block no later than the target's block,
 found by a find-first-set over the 16 map entries, and when there is none
 the start moves to the target. A move therefore visits at most 17 blocks.
 
@@ -758,8 +759,8 @@ stage is handled as listed below, in order of precedence.
      - Starts the engine
    * - Frame at its window start whose run goes on into the next block,
        other than a copy while an operation is queued
-     - Decided at once, the rest of its run queued for the engine when
-       nothing is queued and parked otherwise (5.5)
+     - Decided at once, the rest of its run queued for the engine where
+       the frame could be queued and parked otherwise (5.5)
    * - Copy or operation with nothing parked that needs the engine, nothing
        queued for it
      - Queued with its state, session locked
@@ -798,9 +799,7 @@ written into the queue one cycle after the decision. Checks, finds and time
 operations never park, and a skip parks only to wait for the engine. They
 decide only on the state they read and are ignored once the frame or block
 that they name has changed, so they may change places with the frames of a
-parked session. While the rest of a run waits, the start position is held.
-A find then takes it as the first held frame, and a skip or time operation
-that releases the run from it leaves the rest nothing to do. A skip put back keeps its session's place in the sweep. A
+parked session. A skip put back keeps its session's place in the sweep. A
 check is not put back, because the sweep would then fill the buffer with
 checks of locked sessions. Commands park while the engine works or anything
 is parked, so that a command ends after the deletes before it.
@@ -997,24 +996,23 @@ held positions, that a page is freed only with an empty mask, that the start
 never moves back, that a move's target is after the start, that a page read
 missed by no forwarding is the one mapped, that each ``front`` bit matches
 its page and is set only for an entry in use, that the moved frame lands in
-the window, that the buffer, queues and sweep FIFO never overflow, that a flush
-or retire names an issued operation, and that the two delivery queue heads
-never wait for each other. Beside the engine they check that no operation of
-a locked session is decided, that an engine step and an operation never
-meet at the decide stage, that an operation decided beside the engine ends
-in its cycle and is not a command, that each operation at the decide stage
-has exactly one outcome, that the queued operation belongs to another
-session, that a frame split from its run is decided in its cycle with the
-rest queued or parked, and that the engine never reads beside an operation
-at C. For the
-park queue they check that only frames, BlockAckReqs, commands and skips
-park, that the engine is taken past parked operations only by a copy or a
-wait of an unparked session, that the queue never overflows, that a copy
-is placed only as the oldest entry, and that a dropped copy is never
-refused. For the first held frame they check that a frame moved in its
-first cycle lands in the window, that a skip releases its frame, that a find
-finds a held position on its block, and that a release leaves a first held
-frame exactly when a page stays mapped.
+the window, that the buffer, queues and sweep FIFO never overflow, that a
+flush or retire names an issued operation, and that the two delivery queue
+heads never wait for each other. Beside the engine they check that no
+operation of a locked session is decided, that an engine step and an
+operation never meet at the decide stage, that an operation decided beside
+the engine ends in its cycle and is not a command, that each operation at
+the decide stage has exactly one outcome, that the queued operation belongs
+to another session, that a frame split from its run is decided in its cycle
+with the rest queued or parked, and that the engine never reads beside an
+operation at C. For the park queue they check that only frames,
+BlockAckReqs, commands and skips park, that the engine is taken past parked
+operations only by a copy or a wait of an unparked session, that the queue
+never overflows, that a copy is placed only as the oldest entry, and that a
+dropped copy is never refused. For the first held frame they check that a
+frame moved in its first cycle lands in the window, that a skip releases its
+frame, that a find finds a held position on its block, and that a release
+leaves a first held frame exactly when a page stays mapped.
 
 6. Delivery
 ===========
