@@ -661,17 +661,18 @@ and the release in its own block are pushed, and the start moves to the next
 block. Only the rest of the run waits, as a skip with the ``run`` flag set
 and the new start as its sequence number. It is queued for the engine where
 the frame itself could have been queued, and parked otherwise. The rest
-releases the run from the start when the start is still its sequence number
-and that position is held, and does nothing otherwise. Its session stays
-locked or parked until it is done, so the session's later operations come
-after the run. A copy is split in this way only when its rest can be queued,
-because a parked rest would go behind the session's later entries. When the
-rest is parked, the find that the frame's own release needs is pushed with
-the frame, because the rest may find its run released already. A queued rest
-always releases and pushes the find itself. While the rest waits, the start
-position is held. A find then takes it as the first held frame, and a skip
-or time operation that releases the run from it leaves the rest nothing to
-do.
+releases the run from the start when the start is still its sequence number,
+and does nothing otherwise. Its session stays locked or parked until it is
+done, so the session's later operations come after the run. A copy is split
+in this way only when its rest can be queued, because a parked rest would go
+behind the session's later entries. When the rest is parked, the find that
+the frame's own release needs is pushed with the frame, because the rest may
+find its run released already. A queued rest always releases and pushes the
+find itself. While the rest waits, the start position is held, because an
+add, the only operation that could leave the start there with nothing held,
+waits behind the rest like every command. A find takes it as the first held
+frame, and a skip or time operation that releases the run from it leaves the
+rest nothing to do.
 
 A hold waits when the store has no slot or page on offer, and an operation
 that can push a delivery entry waits while a delivery queue has no room. A
@@ -962,8 +963,10 @@ ready in every cycle.
      - ``rx_reo_rates``
 
 In the full-size synthesis of the receive engine at the slow corner, the
-unit's latest path runs from the engine's last block read to the block it
-needs next, and meets the 2,083 ps clock by an estimated 46.6 ps.
+unit's latest path runs from the engine's busy flag through the decision to
+the engine's copy of the session state, and meets the 2,083 ps clock by an
+estimated 3.3 ps. Runs of the same synthesis differ by about 10 ps on this
+path and on the scoreboards, which it does not touch.
 
 A check of a TID with a timeout takes one pipeline slot, so while sessions
 of such TIDs hold frames the sweep takes up to one cycle in four from the
@@ -1004,15 +1007,16 @@ operation never meet at the decide stage, that an operation decided beside
 the engine ends in its cycle and is not a command, that each operation at
 the decide stage has exactly one outcome, that the queued operation belongs
 to another session, that a frame split from its run is decided in its cycle
-with the rest queued or parked, and that the engine never reads beside an
-operation at C. For the park queue they check that only frames,
-BlockAckReqs, commands and skips park, that the engine is taken past parked
-operations only by a copy or a wait of an unparked session, that the queue
-never overflows, that a copy is placed only as the oldest entry, and that a
-dropped copy is never refused. For the first held frame they check that a
-frame moved in its first cycle lands in the window, that a skip releases its
-frame, that a find finds a held position on its block, and that a release
-leaves a first held frame exactly when a page stays mapped.
+with the rest queued or parked, that the rest of a run finds its start held,
+and that the engine never reads beside an operation at C. For the park queue
+they check that only frames, BlockAckReqs, commands and skips park, that the
+engine is taken past parked operations only by a copy or a wait of an
+unparked session, that the queue never overflows, that a copy is placed only
+as the oldest entry, and that a dropped copy is never refused. For the first
+held frame they check that a frame moved in its first cycle lands in the
+window, that a skip releases its frame, that a find finds a held position on
+its block, and that a release leaves a first held frame exactly when a page
+stays mapped.
 
 6. Delivery
 ===========

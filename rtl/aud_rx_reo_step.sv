@@ -577,7 +577,8 @@ module aud_rx_reo_step
         // skip and hands it the session's place in the sweep (last set).
         // The skip decides again on the state it reads and releases the run
         // from that frame on the page read for it. The rest of a run (run
-        // set) releases from the start while the start is still its frame.
+        // set) releases from the start while the start is still its frame,
+        // which is then held, because an add waits behind it.
         OP_CHECK: begin
           if (!op.pass) begin
             if (expired) begin
@@ -589,8 +590,7 @@ module aud_rx_reo_step
               follow.desc.seq = st.first_sn;
             end
             done = 1'b1;
-          end else if (op.run ? st.agr && st.start == seq && held
-                              : expired && st.first_sn == seq) begin
+          end else if (op.run ? st.agr && st.start == seq : expired && st.first_sn == seq) begin
             released_step = 1'b1;
             phase_nxt     = PH_RUN;
             if (skip_on) begin
@@ -1243,6 +1243,12 @@ module aud_rx_reo_step
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       act |-> (res.st.front & ~res.st.mapped) == '0)
   else $error("aud_rx_reo_step: front bit of an entry not in use");
+
+  a_rest_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      act && (first || redo) && op.kind == OP_CHECK && op.run && st_in.agr && st_in.start == seq
+      |-> held)
+  else $error("aud_rx_reo_step: rest of a run finds its start not held");
 
   a_split_decided :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
