@@ -965,8 +965,8 @@ ready in every cycle.
 In the full-size synthesis of the receive engine at the slow corner, the
 unit's latest path runs from the engine's busy flag through the decision to
 the engine's copy of the session state, and meets the 2,083 ps clock by an
-estimated 3.3 ps. Runs of the same synthesis differ by about 10 ps on this
-path and on the scoreboards, which it does not touch.
+estimated 3.3 ps. This estimate moves by about 10 ps between runs on nearby
+RTL, as does that of the scoreboard unit.
 
 A check of a TID with a timeout takes one pipeline slot, so while sessions
 of such TIDs hold frames the sweep takes up to one cycle in four from the
