@@ -496,7 +496,8 @@ that no other operation needs, and the operations of other sessions that
 finish in one cycle are decided between its steps. An operation that needs
 the engine while it is taken is parked in a queue of its own, together with
 the later operations of its session, and the pipeline goes on with the
-operations behind it.
+operations behind it. A frame at its window start is decided at once even
+then, and only the rest of its run waits for the engine.
 
 5.1 Operations
 --------------
@@ -535,8 +536,10 @@ again. The operations are listed below.
      - Timeout sweep
      - Queue a skip when the first held frame has waited the timeout
    * - Skip
-     - Follow-up of a check or a time operation
-     - Release of the run from the first held frame
+     - Follow-up of a check or a time operation, or the rest of the run of
+       a frame at its window start (5.5)
+     - Release of the run from the first held frame, or from the start for
+       the rest of a run
    * - Find
      - Follow-up of a release or a find
      - First held frame on the page of the block named in the state, or the
@@ -609,7 +612,7 @@ when nothing waits ahead of it.
 5.3 Session state
 -----------------
 
-The state of the 8,192 sessions is kept in one ``aud_ram_1r1w`` of 266 bits
+The state of the 8,192 sessions is kept in one ``aud_ram_1r1w`` of 282 bits
 per session. Its fields are listed below.
 
 .. list-table:: Session state
@@ -647,15 +650,20 @@ per session. Its fields are listed below.
    * - ``mapped``
      - 16
      - Map entries in use
+   * - ``front``
+     - 16
+     - Map entries whose page holds position 0 of its block
    * - ``page``
      - 16 x 12
      - Page of each map entry
 
 A session holds frames exactly when one of its map entries is in use,
 because a page is freed in the step that empties it. No held count is kept.
-After reset an address sweep writes every session to zero in 8,192 cycles
-and then raises ``o_init_done``. An add writes its session whole, apart from
-the sweep flag, which stays with the FIFO entry.
+The ``front`` bit of an entry is written with every mask write and unmap of
+that entry, so a run can tell from the state whether it goes on into the
+next block. After reset an address sweep writes every session to zero in
+8,192 cycles and then raises ``o_init_done``. An add writes its session
+whole, apart from the sweep flag, which stays with the FIFO entry.
 
 5.4 Forwarding
 --------------
@@ -677,21 +685,22 @@ the same rule.
 A frame under an agreement is decided by ``d = (n - s) mod 4096`` as the
 specification's section 6.1 states. A frame at ``s`` leaves as a direct
 entry with ``skip = n - last_out``, and the run behind it is released in the
-same cycle when it starts in the frame's own block. A frame inside the
-window is held when its reservation is present and its position is free. The
-hold takes the offered slot, and the offered page when the map entry is not
-in use. The record's reservations are released at the write stage, one cycle
-after the take, so the slot and page count as taken and reserved for that
-cycle, which can only delay another reservation. Releasing them in the cycle
-of the take put the whole decision on the path to the input unit's counters,
-which missed the clock in synthesis. The descriptor
-is written with the current ``TIME`` (a group's descriptor is written again
-with it, so its time is that of the hold), the page slot is written and the
-mask bit set. A hold before the first held frame, or the first hold of a
-session, becomes the first held frame (5.7). A frame after the window starts
-a move to ``n - W + 1``. Once the move and its run are done the frame is
-decided again. It then lands inside the window, or is delivered when the
-run reached it.
+same cycle when it starts in the frame's own block. The run goes on into the
+next block only when that block's ``front`` bit is set, and otherwise the
+frame is done in its first cycle. A frame inside the window is held when its
+reservation is present and its position is free. The hold takes the offered
+slot, and the offered page when the map entry is not in use. The record's
+reservations are released at the write stage, one cycle after the take, so
+the slot and page count as taken and reserved for that cycle, which can only
+delay another reservation. Releasing them in the cycle of the take put the
+whole decision on the path to the input unit's counters, which missed the
+clock in synthesis. The descriptor is written with the current ``TIME`` (a
+group's descriptor is written again with it, so its time is that of the
+hold), the page slot is written and the mask bit set. A hold before the
+first held frame, or the first hold of a session, becomes the first held
+frame (5.7). A frame after the window starts a move to ``n - W + 1``. Once
+the move and its run are done the frame is decided again. It then lands
+inside the window, or is delivered when the run reached it.
 
 A move whose blocks from ``s`` to ``n - W + 1`` span fewer than 16 blocks,
 and whose only mapped entry among them is the frame's own, is decided in the
@@ -712,6 +721,26 @@ than 16 blocks after the start block. A session whose start walks through
 lost positions, one frame at a time, therefore never takes the engine. Its
 frames would otherwise park one behind the other, and the parked operations
 of other sessions would wait behind the whole chain.
+
+When the run of a frame at ``s`` goes on into the next block and the engine
+cannot be started for it, because the engine is taken or other operations
+are parked, the frame is still decided in its first cycle. Its direct entry
+and the release in its own block are pushed, and the start moves to the next
+block. Only the rest of the run waits, as a skip with the ``run`` flag set
+and the new start as its sequence number. It is queued for the engine where
+the frame itself could have been queued, and parked otherwise. The rest
+releases the run from the start when the start is still its sequence number,
+and does nothing otherwise. Its session stays locked or parked until it is
+done, so the session's later operations come after the run. A copy is split
+in this way only when its rest can be queued, because a parked rest would go
+behind the session's later entries. When the rest is parked, the find that
+the frame's own release needs is pushed with the frame, because the rest may
+find its run released already. A queued rest always releases and pushes the
+find itself. While the rest waits, the start position is held, because an
+add, the only operation that could leave the start there with nothing held,
+waits behind the rest like every command. A find takes it as the first held
+frame, and a skip or time operation that releases the run from it leaves the
+rest nothing to do.
 
 A hold waits when the store has no slot or page on offer, and an operation
 that can push a delivery entry waits while a delivery queue has no room. A
@@ -744,8 +773,8 @@ positions released, all 64 page slots as read and forwarded, and
 step that empties a page frees and unmaps it (RX-01).
 
 After a step the engine goes on with the next block. A run that fills its
-block continues into the next block when that block's entry is mapped. A
-move goes on with the next mapped block no later than the target's block,
+block continues into the next block when that block's ``front`` bit is set.
+A move goes on with the next mapped block no later than the target's block,
 found by a find-first-set over the 16 map entries, and when there is none
 the start moves to the target. A move therefore visits at most 17 blocks.
 
@@ -797,6 +826,10 @@ stage is handled as listed below, in order of precedence.
    * - Copy or operation with nothing parked that needs the engine, engine
        free
      - Starts the engine
+   * - Frame at its window start whose run goes on into the next block,
+       other than a copy while an operation is queued
+     - Decided at once, the rest of its run queued for the engine where
+       the frame could be queued and parked otherwise (5.5)
    * - Copy or operation with nothing parked that needs the engine, nothing
        queued for it
      - Queued with its state, session locked
@@ -911,8 +944,8 @@ none. The skip takes over the session's place in the sweep (``last`` set)
 and pushes it back or clears the flag when it ends. It reads the page of its
 frame at C and, when the state still names that frame as known and overdue,
 moves the start to it and releases the run in one cycle. Only a run that
-fills its block and goes on into the next mapped block continues in the
-engine.
+fills its block and goes on into a next block whose ``front`` bit is set
+continues in the engine.
 
 A time operation whose frame has waited ``REO_TIMEOUT`` already when its
 time arrives releases the run from it in the same cycle, on the page read
@@ -999,10 +1032,18 @@ ready in every cycle.
        with a frame held further on the start's page, 8 sessions
      - 320 frames in 320 cycles
      - ``rx_reo_rates``
+   * - Frames at their window start whose next position lies on another
+       mapped page, with a later frame or a run held there, while
+       BlockAckReqs of other sessions hold the engine with or without
+       operations queued and parked, input handshake to ``o_dir_valid``
+     - 7 cycles
+     - ``rx_reo_rates``
 
 In the full-size synthesis of the receive engine at the slow corner, the
-unit's latest path runs from the engine's last block read to the block it
-needs next, and meets the 2,083 ps clock by an estimated 46.6 ps.
+unit's latest path runs from the engine's busy flag through the decision to
+the engine's copy of the session state, and meets the 2,083 ps clock by an
+estimated 3.3 ps. This estimate moves by about 10 ps between runs on nearby
+RTL, as does that of the scoreboard unit.
 
 A check of a TID with a timeout takes one pipeline slot, so while sessions
 of such TIDs hold frames the sweep takes up to one cycle in four from the
@@ -1033,23 +1074,26 @@ Assertions check that inputs and delivery entries hold under backpressure,
 that a slot or page is taken only when offered, that a release clears only
 held positions, that a page is freed only with an empty mask, that the start
 never moves back, that a move's target is after the start, that a page read
-missed by no forwarding is the one mapped, that the moved frame lands in the
-window, that the buffer, queues and sweep FIFO never overflow, that a flush
-or retire names an issued operation, and that the two delivery queue heads
-never wait for each other. Beside the engine they check that no operation of
-a locked session is decided, that an engine step and an operation never
-meet at the decide stage, that an operation decided beside the engine ends
-in its cycle and is not a command, that each operation at the decide stage
-has exactly one outcome, that the queued operation belongs to another
-session, and that the engine never reads beside an operation at C. For the
-park queue they check that only frames, BlockAckReqs, commands and skips
-park, that the engine is taken past parked operations only by a copy or a
-wait of an unparked session, that the queue never overflows, that a copy
-is placed only as the oldest entry, and that a dropped copy is never
-refused. For the first held frame they check that a frame moved in its
-first cycle lands in the window, that a skip releases its frame, that a find
-finds a held position on its block, and that a release leaves a first held
-frame exactly when a page stays mapped.
+missed by no forwarding is the one mapped, that each ``front`` bit matches
+its page and is set only for an entry in use, that the moved frame lands in
+the window, that the buffer, queues and sweep FIFO never overflow, that a
+flush or retire names an issued operation, and that the two delivery queue
+heads never wait for each other. Beside the engine they check that no
+operation of a locked session is decided, that an engine step and an
+operation never meet at the decide stage, that an operation decided beside
+the engine ends in its cycle and is not a command, that each operation at
+the decide stage has exactly one outcome, that the queued operation belongs
+to another session, that a frame split from its run is decided in its cycle
+with the rest queued or parked, that the rest of a run finds its start held,
+and that the engine never reads beside an operation at C. For the park queue
+they check that only frames, BlockAckReqs, commands and skips park, that the
+engine is taken past parked operations only by a copy or a wait of an
+unparked session, that the queue never overflows, that a copy is placed only
+as the oldest entry, and that a dropped copy is never refused. For the first
+held frame they check that a frame moved in its first cycle lands in the
+window, that a skip releases its frame, that a find finds a held position on
+its block, and that a release leaves a first held frame exactly when a page
+stays mapped.
 
 6. Delivery
 ===========

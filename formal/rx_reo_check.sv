@@ -804,8 +804,9 @@ module rx_reo_check
   // The session state names that frame and its time once it is known. A
   // frame still pending has its time operation queued, at the write stage
   // or in the buffer, and a search its find operation, there or still to
-  // come from the engine. A search that a find left on a block ahead of the
-  // start names the block of the frame.
+  // come from the engine or from the rest of a run queued for it. A search
+  // that a find left on a block ahead of the start names the block of the
+  // frame.
   logic [N_SESS-1:0] time_queued;
   logic [N_SESS-1:0] find_queued;
   logic [N_SESS-1:0] first_ok;
@@ -821,7 +822,8 @@ module rx_reo_check
           && follow.slot == first_slot[s];
       find_queued[s] = (u_reo.u_step.f_follow_r && follow.kind == OP_FIND
           && follow.sess == SESS_W'(s) && follow.desc.seq == sessions[s].first_sn)
-          || (eng_live && u_reo.u_step.find_r && eng_op.sess == SESS_W'(s));
+          || (eng_live && (u_reo.u_step.find_r || eng_op.run) && eng_op.sess == SESS_W'(s))
+          || (next_live && next_op.run && next_op.sess == SESS_W'(s));
       for (int i = 0; i < OPBUF_DEPTH; i++) begin
         entry = u_reo.u_issue.entry_r[i];
         if (op_live[i] && entry.sess == SESS_W'(s)) begin

@@ -53,6 +53,7 @@ package aud_rx_reo_pkg;
     logic [SLOT_W-1:0] slot;
     logic [WINC_W-1:0] win;
     logic              flush;   // delete with status flushed
+    logic              run;     // skip that goes on with the run of a frame decided at once
     logic              last;    // last operation of a command
     logic              replay;  // copy of a parked operation
     logic [TIME_W-1:0] parked;  // TIME when a copy's operation parked
@@ -79,6 +80,7 @@ package aud_rx_reo_pkg;
     logic [TIME_W-1:0]              first_time;
     logic                           sweep;
     logic [MAP_ENT-1:0]             mapped;
+    logic [MAP_ENT-1:0]             front;   // page holds position 0 of its block
     logic [MAP_ENT-1:0][PAGE_W-1:0] page;
   } sess_t;
 
