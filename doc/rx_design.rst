@@ -722,6 +722,16 @@ lost positions, one frame at a time, therefore never takes the engine. Its
 frames would otherwise park one behind the other, and the parked operations
 of other sessions would wait behind the whole chain.
 
+A BlockAckReq whose target lies at or before the first held frame, with
+that frame known, releases nothing before the target, so it is decided in
+its first cycle in the same way. The start moves to the target, and when
+the first held frame is at the target its run is released on the target's
+page read at C, as a skip does. Only a run that goes on into the next block
+takes the engine. Without this, a BlockAckReq that crosses mapped pages
+without releasing would take the engine, and the in-order frames of its own
+session would park behind it and wait for the engine work of other
+sessions.
+
 When the run of a frame at ``s`` goes on into the next block and the engine
 cannot be started for it, because the engine is taken or other operations
 are parked, the frame is still decided in its first cycle. Its direct entry

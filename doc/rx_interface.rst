@@ -786,8 +786,9 @@ tests that measure them are given in the README.
        ``REO_TIMEOUT`` holds frames. Each applied timeout takes one cycle, and
        two more (a find and a time operation) when frames stay held behind
        its run. A window move, BlockAckReq or delete that crosses a page
-       other than that of the record that moves the window, and a timeout
-       skip whose run leaves its page, can run in the step engine. Each takes
+       other than that of the record that moves the window, a timeout skip
+       whose run leaves its page, and the run behind an MPDU at its window
+       start that goes on into another page, can run in the step engine. Each takes
        up to 20 cycles, plus one cycle for each record of its own session
        handed over while it runs. Any other window move takes no cycle beyond
        its own record.

@@ -282,6 +282,15 @@ module aud_rx_reo_step
                     && first_gap < SN_W'(win) && first_gap > SN_W'(move_to - st_in.start)
                     && blk_of(seq) - from_blk < BLK_W'(MAP_ENT);
 
+  // A BlockAckReq that stops at or short of the first held frame releases
+  // nothing before its target, so it is decided in one cycle on the target's
+  // page, like a skip to that frame. Otherwise the in-order frames of its
+  // own session would wait with it behind the engine work of other sessions.
+  logic bar_quiet;
+
+  assign bar_quiet = (st_in.first == FIRST_PENDING || st_in.first == FIRST_KNOWN)
+                   && first_gap < SN_W'(win) && first_gap >= offset;
+
   // ==========================================================================
   // Block step
   // ==========================================================================
@@ -554,7 +563,21 @@ module aud_rx_reo_step
         end
 
         OP_BAR: begin
-          if (st.agr && offset != '0 && !offset[SN_W-1]) begin
+          if (st.agr && offset != '0 && !offset[SN_W-1] && bar_quiet) begin
+            st.start = seq;
+            if (first_gap == offset) begin
+              released_step = 1'b1;
+              phase_nxt     = PH_RUN;
+              if (skip_on) begin
+                read_req = 1'b1;
+                read_blk = blk_of(seq) + 1'b1;
+              end else begin
+                done = 1'b1;
+              end
+            end else begin
+              done = 1'b1;
+            end
+          end else if (st.agr && offset != '0 && !offset[SN_W-1]) begin
             target_nxt = seq;
             phase_nxt  = PH_MOVE;
             move_first = move_block(st.mapped, st.start, seq);
