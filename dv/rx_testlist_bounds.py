@@ -2,7 +2,7 @@
 # rx_testlist_bounds.py  Directed tests of latency, timeout and copy bounds
 # ============================================================================
 
-from rx_testlist import rx_top_test
+from rx_testlist import RX_LATE_DELIVERY, rx_top_test
 
 RX_LATENCY_CASES = (
     ("own_moves",  300),
@@ -13,7 +13,13 @@ RX_LATENCY_CASES = (
 
 # Cases that fail and are listed in the README's known issues: reason and the
 # failure message expected
-RX_LATENCY_KNOWN = {}
+RX_LATENCY_KNOWN = {
+    "engine_wait_random": (
+        "window moves of other sessions keep the step engine busy, the park queue fills and "
+        "the session pipeline takes no record, so in-order MPDUs already taken by the input "
+        "wait up to about 560 cycles before their decision",
+        RX_LATE_DELIVERY),
+}
 
 RX_BOUND_TESTS = [
     rx_top_test(f"rx_latency_{name}", "test_rx_latency_cases", seed=381 + index,

@@ -462,7 +462,11 @@ test and their reasons are in `doc/rx_testplan.rst`, section 3.
 | --- | --- | --- | --- |
 | MPDUs in and out, 1,024 sessions, 64 receiving on each radio in turn, 10% loss | 120 M/s each, no drop for lack of space | 120.0 M/s in, 119.8 M/s out, no drop, at most 9,374 frames held on 346 pages | `make test` (`rx_target_throughput`) |
 | BlockAck answer, three radios at full rate, delivery port stalled for 10,000 cycles | header within 64 cycles, one beat per cycle | header within 32 cycles (29 while stalled), one beat per cycle in every answer | `make test` (`rx_target_answer`) |
-| In-order MPDU while other sessions release and move windows of 1,024 | 32 cycles | at most 22 cycles, 2,568 MPDUs (18 cycles behind two moves in `rx_review_rx03`) | `make test` (`rx_target_latency`) |
+| In-order MPDU while other sessions release and move windows of 1,024 | 32 cycles | at most 22 cycles, 2,569 MPDUs (18 cycles behind two moves in `rx_review_rx03`) | `make test` (`rx_target_latency`) |
+| In-order MPDU at its window start whose next position lies on a page holding later frames, or starting a run onto it, while BlockAckReqs of 30 other sessions move windows of 1,024 | 32 cycles plus the at-once descriptors ahead | 17 cycles with none ahead in both cases | `make test` (`rx_latency_engine_wait`, `rx_latency_engine_wait_run`) |
+| In-order MPDU after 60 bursts with the host ready in 30% of cycles, then ready in every cycle | 32 cycles plus the at-once descriptors ahead, and one record per cycle once the descriptors due could have left | 15 cycles with none ahead; the 72 and 87 descriptors due left in 71 and 87 cycles, and no radio's ready was then low for more than 2 cycles with a record offered | `make test` (`rx_latency_after_backpressure`, `rx_rate_after_backpressure`) |
+| In-order MPDU, three radios offering in every cycle to 48 sessions with `REO_TIMEOUT` 60 and 10% loss, and while the gaps of 48 sessions time out together | the in-order row of section 12 with its timeout and sweep terms | 10,901 MPDUs, closest 29 cycles against 51, latest 53 against 105; 3,600 MPDUs, latest 274 cycles against 718 | `make test` (`rx_latency_sweep_load`, `rx_latency_sweep_burst`) |
+| Parked operations issued again after delivery backpressure, unit bench | one per cycle | 51 to 64 copies in 63 to 74 cycles, frames handed over after the release at most 11 cycles beyond the frames ahead | `make test` (`rx_reo_park`) |
 | In-order MPDU behind four window moves of its own session, and while reorder timeouts of other sessions fire about every 20 cycles | 32 cycles plus the at-once descriptors ahead | 15 cycles with none ahead, and 19 cycles with 2 ahead | `make test` (`rx_latency_own_moves`, `rx_latency_timeouts`) |
 | In-order MPDU behind BlockAckReqs that move 30 windows of 1,024, and beside 15 rounds of BlockAckReqs that release the frames of 30 such windows | 32 cycles plus the at-once descriptors ahead | 25 cycles with 3 ahead, and 20 cycles with 3 ahead over 180 MPDUs | `make test` (`rx_latency_bar_moves`, `rx_latency_bar_rounds`) |
 | Records taken while windows of 64 move every 300 cycles, each releasing 1, 10 or 30 frames and holding one fewer behind the new start, every radio offering a record each cycle | up to 20 cycles per move in the step engine, plus one per record of its own session handed over meanwhile | 1.9, 11.6 and 31.6 cycles per move (0.994, 0.961 and 0.895 records per cycle), none for a move that releases nothing | `make test` (`rx_rate_window_moves_*`) |
@@ -470,8 +474,8 @@ test and their reasons are in `doc/rx_testplan.rst`, section 3.
 | Chained gaps of 20 sessions, each skipped within `REO_TIMEOUT + 1` ticks plus 4H + 64 cycles of its first frame's handshake | every gap | every gap, at least 40 cycles inside its bound | `make test` (`rx_timeout_chain`, `_seed2`, `_seed3`) |
 | Protocol models | no error | session model 293,724 states, pipeline model 1,822,423 states, no error | `make model` |
 | Line and branch coverage of the receive RTL, its tests on Verilator | 90% each, every cover point hit | 99.9% of lines, 99.4% of branches, all 34 cover points hit | `make coverage` |
-| Clock at the slow corner, full size, synthesis with a layout estimate, reset timed | 480 MHz | met, +13 ps at 2,083 ps | `make synth` |
-| Cells, registers, area, full size | | 378,016 cells, 87,017 registers, 1,201,382 um^2 | `make synth` |
+| Clock at the slow corner, full size, synthesis with a layout estimate, reset timed | 480 MHz | met, +27 ps at 2,083 ps | `make synth` |
+| Cells, registers, area, full size | | 380,239 cells, 87,165 registers, 1,201,672 um^2 | `make synth` |
 | RAM macros, full size | | 4,136 register files (128 x 64), 5 (64 x 64), 16 SRAM (256 x 32) | `make synth` |
 
 ### Aoudad-RX known issues
@@ -498,14 +502,39 @@ matches; any other failure, time-out or simulator error fails `make test`.
   below the one record per cycle that the specification gives for one radio
   alone.
 - An operation that needs the step engine while the engine holds one and
-  has one queued waits in the park queue, a FIFO of 64 operations, and the
-  operations of other sessions pass it. Parked operations of different
-  sessions still leave in order, so one session's chain of engine moves can
-  hold another session's engine operation, and with it that session's
-  in-order frames, for the whole chain. In the unit bench, moves past lost
-  positions had made such a chain grow by about 21 cycles per move before
-  moves that release nothing were decided in one cycle. No top-level test
-  shows a chain of moves that release frames, which is where it remains.
+  has one queued waits in the park queue, a FIFO of 64 operations, and
+  parked operations of different sessions leave in order. An MPDU at its
+  window start no longer waits there itself, and neither does a
+  BlockAckReq that releases nothing before its target, but an MPDU whose own
+  session has an engine operation parked or queued ahead of it waits with
+  that operation. When window moves of other sessions keep the engine busy,
+  the park queue fills and the session pipeline takes no record, so in-order
+  MPDUs already taken by the input wait in the input queues.
+  `rx_latency_engine_wait_random` (`make test`, about 1,400 window moves and
+  BlockAckReqs of 90 sessions in 28,000 cycles) fails the in-order bound for
+  50 to 68 of about 900 probes, the worst 564 cycles after its handshake.
+- The in-order row of section 12 of `doc/rx_interface.rst` is derived in
+  section 4.7 of `doc/rx_design.rst` without the step engine's page reads
+  and the copies of parked operations, the eight operations of a station
+  delete just ahead, and the extra passes of other radios while a fragment
+  ahead waits for room in the fragment queue. Each can add cycles beyond the
+  bound. The first is shown by `rx_latency_engine_wait_random`, the others
+  by no test.
+- A find that searches more than one block queues another find, so an
+  applied timeout can take more pipeline slots than the find and time
+  operation that the record rate row of section 12 lists. This was found by
+  reading the code, and no test measures it.
+- While the host backpressures, a frame that waits for room takes the step
+  engine, and the copies of its session behind it are refused and issued
+  again, about 100 refusals in one round of `rx_reo_park`. This costs
+  pipeline cycles only while the host is slow.
+- The step engine reads ahead the next mapped page of a run even when that
+  page does not hold position 0 of its block, and the read is then dropped.
+- `rx_small_s512_p32` requires the run to reach `FLUSHED` descriptors, but
+  its station deletes fall on stations drawn at random, so a change of
+  timing can leave that check unmet while every descriptor matches the
+  model. It was seen on an intermediate RTL of this tree and passes on this
+  one.
 - Each record of a session handed over while that session's own move runs
   in the step engine is parked behind it and issued again as a copy, so it
   takes one more pipeline slot. A window move that releases ten frames and
@@ -543,6 +572,6 @@ matches; any other failure, time-out or simulator error fails `make test`.
   their events can reach the counters later than the record events.
   Section 11 of `doc/rx_interface.rst` gives them no bound. This was found by
   reading the code.
-- `aud_rx_reo_step.sv` holds about 870 lines of logic, past the 600 at which
+- `aud_rx_reo_step.sv` holds about 930 lines of logic, past the 600 at which
   the house style splits a module.
 - Layout, netlist checks and a release of this block have not been run.
