@@ -321,6 +321,16 @@ wrapper in two states from random values.
        burst, senders moved between radios, and host backpressure. Every
        in-order frame is held to the bound of section 12 while the host is
        ready.
+   * - ``rx_top_stress_engine``, ``_seed2``, ``_seed3``
+     - 21, 22, 23
+     - ``test_rx_stress``
+     - 20,000 records from 60 to 120 agreements and about 70 sessions
+       without one on three radios, aimed at the step engine: held runs
+       that cross page boundaries, window overruns and BlockAckReqs that
+       move windows by up to 2,047, reorder timeouts, agreement and
+       station deletes with re-adds, fragments, duplicates and old frames,
+       while the host stalls or takes 10% to 30% of beats, then every
+       beat, in turn (section 2.3)
 
 2.2 Run time
 ------------
@@ -331,6 +341,113 @@ that is the reset sweep of 9,300 cycles that starts each of the 21 cocotb
 tests. A test in which records are offered or descriptors are due, but no
 record is taken and no descriptor delivered for 20,000 cycles with the host
 not stalled by the test, fails at once rather than at its watchdog.
+
+2.3 Step engine stress
+----------------------
+
+``rx_top_stress_engine`` drives the operations that the session pipeline
+hands to its step engine (window moves, BlockAckReqs, released runs that
+continue onto the next page, deletes and timeout skips) on many sessions at
+once, while delivery backpressure makes them wait and then lets them go.
+Every descriptor is checked by the model for its status, ``SKIP`` and place
+in its session, every answer against the scoreboards, and ``RxEnv.drain``
+then requires that every record has left exactly once. A hang fails on the
+check of 20,000 cycles without progress, on ``CMD_BUSY`` or the drain not
+ending, or on the watchdog of 2,000,000 cycles. The settings are given in the
+table below.
+
+.. list-table:: Step engine stress setting
+   :header-rows: 1
+   :widths: 18 40 42
+
+   * - Setting
+     - Value
+     - Reason
+   * - Stations
+     - ``NUM_STA`` 200. Stations 1 to 70 carry agreements, 150 to 173 have
+       none, and 190 to 199 are never enabled.
+     - A share of 0.5% of the records goes to a disabled station and leaves
+       as ``INVALID``, in free order among the rest.
+   * - Agreements
+     - 60 to 120 distinct station-TIDs of stations 1 to 70, with a random
+       window of 64, 256, 512 or 1,024 and a random starting sequence
+       number. Session ``i`` uses radio ``i mod 3``.
+     - At most 40 sessions with agreements per radio, so no scoreboard
+       context is ever replaced and every answer is decided by the model.
+   * - Sessions without agreements
+     - One QoS TID and one non-QoS class on every fourth agreement station,
+       one QoS TID on each of stations 150 to 173 and a non-QoS class on
+       every other one, on random radios
+     - At-once descriptors and fragment contexts between the releases
+   * - Turns of a session with an agreement
+     - In-order runs of 8 to 96, held blocks sent later positions first and
+       then from the window start with the split just past a page boundary
+       in 60% of turns, resends of lost frames, overruns of ``W`` to 2,047
+       past the window start, BlockAckReqs at or behind the start, 1 to 64
+       past it or up to 2,047 past it, retried copies of recent frames, old
+       frames and MSDUs of 2 to 4 fragments. Each overrun and BlockAckReq is
+       followed by up to 6 frames of its own session.
+     - Releases that cross pages, in-order frames that cross a page
+       boundary while later positions are held, and records of a session
+       handed over while its own move runs
+   * - Loss
+     - 10% of every transmission of a session with an agreement, resent in a
+       later turn; 8% of first transmissions without one
+     - Gaps behind which frames are held on several pages
+   * - Fragments
+     - ``DEFRAG_TIMEOUT`` 0. A fault drops a middle fragment or repeats one
+       with the retry bit, and never drops the last.
+     - No context expires, so no fragment can race an expiry (section 1.4),
+       and every context is closed by its own MSDU or a station delete.
+   * - Timeouts
+     - ``TICK_DIV`` 8, ``REO_TIMEOUT`` 64 ticks for TID 6, 160 ticks for
+       TID 7 and off for the others
+     - Skips every 500 to 1,300 cycles on a quarter of the sessions while
+       the others move their windows. TIDs 0 to 5 never skip, so their
+       resends never race a timeout.
+   * - Timeout sessions
+     - In-order frames past every held frame and BlockAckReqs at any time.
+       Resends, overruns, copies and old frames only while the host takes
+       every beat, fewer than 64 descriptors are due and the race window of
+       section 1.4 opens at least 300 cycles later. No fragments under an
+       agreement.
+     - The model decides frames past every held frame and BlockAckReqs
+       whichever side of a skip they fall, and no other record may meet a
+       skip that may be due.
+   * - Space
+     - Only resends, overruns and BlockAckReqs while the held frames and the
+       descriptors due exceed 16,000
+     - Every reservation is given, so none is in doubt (section 1.4).
+   * - Host
+     - Stalled for 1,000 to 5,000 cycles (40%) or ready in 10% to 30% of
+       cycles for 2,000 to 6,000 cycles, then ready in every cycle for 1,000
+       to 4,000 cycles, repeated until the last record
+     - Operations wait for the delivery port while windows keep moving,
+       and are issued again when it opens.
+   * - Commands
+     - Every 800 to 3,000 cycles: an agreement delete (50%), the re-add of a
+       deleted agreement with a new window and start (30%) or a station
+       delete (20%). A station delete stops the station's senders, waits
+       until none of its timeout sessions can skip within 50 cycles, then
+       enables the station again and adds its agreements back. Each command
+       is waited for with ``CMD_BUSY``.
+     - Deletes while the step engine and the host are busy. Records of the
+       station around the ``STA_EN`` writes and a station delete that meets
+       a skip are cases the model does not decide.
+   * - Queries
+     - One every 30 to 300 cycles on each radio, for a QoS session of the
+       radio with a random bitmap size
+     - Answers while windows move
+   * - End
+     - At 20,000 records the traffic stops, the host is ready, every
+       agreement is deleted and the engine is drained. Every sender's
+       counter row, ``INVALID_COUNT``, ``BAR_IGNORED_COUNT``, ``SLOTS_USED``,
+       ``PAGES_USED`` and ``IRQ_STATUS`` are then read.
+     - Every held frame leaves.
+   * - In-order latency
+     - Not checked
+     - The aim is correctness. A late frame would stop the run before the
+       descriptors after it are checked.
 
 3. Targets
 ==========

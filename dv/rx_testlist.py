@@ -88,6 +88,10 @@ RX_TESTS += [
                 known_failure=RX_LATE_DELIVERY),
     rx_top_test("rx_top_random_seed2", "test_rx_random", seed=15, timeout=900,
                 random_init=True),
+    rx_top_test("rx_top_stress_engine", "test_rx_stress", seed=21, timeout=900),
+    rx_top_test("rx_top_stress_engine_seed2", "test_rx_stress", seed=22, timeout=900),
+    rx_top_test("rx_top_stress_engine_seed3", "test_rx_stress", seed=23, timeout=900,
+                random_init=True),
 ]
 
 # ============================================================================
