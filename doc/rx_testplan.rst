@@ -123,7 +123,8 @@ actions. The model allows for them with the values in the table below.
    * - Reorder timeout, latest
      - ``(T + 1) x TICK_DIV + 4H + 64``
      - As in section 6.5, with ``H`` the highest number of sessions holding
-       frames so far, checked only while the host was ready
+       frames so far, checked only while the host was ready from the
+       handshake on
    * - Defragmentation expiry
      - ``(T + 1) x TICK_DIV + 512``
      - After the handshake of fragment 0
@@ -167,7 +168,11 @@ than a design failure. The tests keep clear of these cases as follows.
 A skip by timeout is not predicted. It is applied when a held frame leaves
 without a request that releases it, and then only if the earliest time has
 passed. A timeout still not seen after its latest time and the descriptors
-due ahead of it fails the test.
+due ahead of it fails the test. Those descriptors are the ones still due and
+every one that has left since the latest time (three cycles each for an
+MSDU made of fragments), because releases by other timeouts can be queued
+ahead of it and are never held as due. A defragmentation expiry is checked
+the same way.
 
 1.5 Readings of the specification
 ---------------------------------

@@ -2,6 +2,7 @@
 # model.py  Transaction-level reference model of the receive engine
 # ============================================================================
 
+from bisect import bisect_right
 from collections import Counter, deque
 from dataclasses import dataclass, field
 
@@ -204,6 +205,8 @@ class Model:
         self.collected = 0
         self.pages_upper = 0
         self.recent = deque()
+        self.port_cycles = []
+        self.port_load = [0]
         self.holding_peak = 0
         self.tentatives = {}
         self.rows = {}
@@ -1130,6 +1133,8 @@ class Model:
         self.unfinished.pop(addr, None)
         self.left.add(addr)
         self.recent.append(cycle)
+        self.port_cycles.append(cycle)
+        self.port_load.append(self.port_load[-1] + (FRAGMENT_CYCLES if entry.fragment else 1))
         self.delivered_count += 1
         row = (seen.sta, seen.tidx)
         if seen.status in STATUS_COUNTER:
@@ -1143,18 +1148,31 @@ class Model:
     # Checks over time
     # ========================================================================
 
+    def port_since(self, cycle):
+        """Delivery cycles taken by the descriptors that left after this cycle."""
+        return self.port_load[-1] - self.port_load[bisect_right(self.port_cycles, cycle)]
+
     def late(self, cycle):
-        """Timeouts and expiries overdue at this cycle, while the host takes every beat."""
+        """Timeouts and expiries overdue at this cycle, while the host takes every beat.
+
+        The frames of a skip or an expiry made at its latest time queue behind every
+        descriptor due then. Those still due are counted, and so are those that have left
+        since, because they include releases by other timeouts, which the model does not
+        predict and so never holds as due. The bound holds only while the host takes every
+        beat from the handshake on, because a stalled port can delay the processing of the
+        frame itself, and with it the time at which it is held."""
         problems = []
         slack = LATE_SLACK + len(self.expected)
         for agr in self.agreements.values():
             window = self.timeout_window(agr)
-            if window and cycle > window[2] + slack and not self.stalled(window[1], cycle):
+            if (window and cycle > window[2] + slack + self.port_since(window[2])
+                    and not self.stalled(window[0].hold_cycle, cycle)):
                 problems.append(f"reorder timeout of session {agr.sta}/{agr.tid} sn"
                                 f" {window[0].sn} not seen by cycle {cycle}, due by {window[2]}")
         for ctx in self.contexts.values():
             window = self.expiry_window(ctx)
-            if window and cycle > window[2] + slack and not self.stalled(window[0], cycle):
+            if (window and cycle > window[2] + slack + self.port_since(window[2])
+                    and not self.stalled(ctx.opened, cycle)):
                 problems.append(f"fragments of station {ctx.key[0]} TIDX {ctx.key[1]} not"
                                 f" expired by cycle {cycle}, due by {window[2]}")
         return problems
