@@ -329,7 +329,7 @@ wrapper in two states from random values.
    * - ``rx_top_stress_engine``, ``_seed2``, ``_seed3``
      - 21, 22, 23
      - ``test_rx_stress``
-     - 20,000 records from 60 to 120 agreements and about 70 sessions
+     - 50,000 records from 60 to 120 agreements and about 70 sessions
        without one on three radios, aimed at the step engine: held runs
        that cross page boundaries, window overruns and BlockAckReqs that
        move windows by up to 2,047, reorder timeouts, agreement and
@@ -385,13 +385,14 @@ table below.
        every other one, on random radios
      - At-once descriptors and fragment contexts between the releases
    * - Turns of a session with an agreement
-     - In-order runs of 8 to 96, held blocks sent later positions first and
+     - In-order runs of 4 to 48, held blocks sent later positions first and
        then from the window start with the split just past a page boundary
        in 60% of turns, resends of lost frames, overruns of ``W`` to 2,047
        past the window start, BlockAckReqs at or behind the start, 1 to 64
-       past it or up to 2,047 past it, retried copies of recent frames, old
-       frames and MSDUs of 2 to 4 fragments. Each overrun and BlockAckReq is
-       followed by up to 6 frames of its own session.
+       past it or up to 2,047 past it, chains of 2 to 5 such moves, retried
+       copies of recent frames, old frames and MSDUs of 2 to 4 fragments.
+       Each overrun and BlockAckReq is followed by up to 6 frames of its own
+       session (up to 3 within a chain).
      - Releases that cross pages, in-order frames that cross a page
        boundary while later positions are held, and records of a session
        handed over while its own move runs
@@ -424,13 +425,15 @@ table below.
        descriptors due exceed 16,000
      - Every reservation is given, so none is in doubt (section 1.4).
    * - Host
-     - Stalled for 1,000 to 5,000 cycles (40%) or ready in 10% to 30% of
-       cycles for 2,000 to 6,000 cycles, then ready in every cycle for 1,000
-       to 4,000 cycles, repeated until the last record
+     - Stalled for 300 to 3,000 cycles (40%) or ready in 10% to 30% of
+       cycles for 1,000 to 4,000 cycles, then ready in every cycle for 500
+       to 2,500 cycles, repeated until the last record
      - Operations wait for the delivery port while windows keep moving,
-       and are issued again when it opens.
+       and are issued again when it opens. The input takes only a few dozen
+       records once the host stalls, so stretches are kept short to give
+       many openings.
    * - Commands
-     - Every 800 to 3,000 cycles: an agreement delete (50%), the re-add of a
+     - Every 300 to 1,500 cycles: an agreement delete (50%), the re-add of a
        deleted agreement with a new window and start (30%) or a station
        delete (20%). A station delete stops the station's senders, waits
        until none of its timeout sessions can skip within 50 cycles, then
@@ -444,7 +447,7 @@ table below.
        radio with a random bitmap size
      - Answers while windows move
    * - End
-     - At 20,000 records the traffic stops, the host is ready, every
+     - At 50,000 records the traffic stops, the host is ready, every
        agreement is deleted and the engine is drained. Every sender's
        counter row, ``INVALID_COUNT``, ``BAR_IGNORED_COUNT``, ``SLOTS_USED``,
        ``PAGES_USED`` and ``IRQ_STATUS`` are then read.

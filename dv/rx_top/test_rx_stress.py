@@ -26,17 +26,17 @@ AGREEMENTS        = (60, 120)
 TICK_DIV          = 8
 REO               = (0, 0, 0, 0, 0, 0, 64, 160)
 
-RECORDS           = int(cocotb.plusargs.get("records", "20000"))
+RECORDS           = int(cocotb.plusargs.get("records", "50000"))
 LOSS              = 0.1
 INVALID_SHARE     = 0.005
 HELD_LIMIT        = 16000
 WATCHDOG          = 2_000_000
 
-STALL_CYCLES      = (1000, 5000)
-SLOW_CYCLES       = (2000, 6000)
+STALL_CYCLES      = (300, 3000)
+SLOW_CYCLES       = (1000, 4000)
 SLOW_READY        = (0.1, 0.3)
-READY_CYCLES      = (1000, 4000)
-COMMAND_GAP       = (800, 3000)
+READY_CYCLES      = (500, 2500)
+COMMAND_GAP       = (300, 1500)
 QUERY_GAP         = (30, 300)
 CLEAR_WAIT        = 8000
 
@@ -47,12 +47,13 @@ GUARD             = 300
 CALM_BACKLOG      = 64
 
 TURNS = {
-    "plain":     {"run": 30, "hold_fill": 16, "resend": 14, "overrun": 12, "bar": 12,
-                  "dup": 6, "old": 4, "msdu": 6},
-    "timed":     {"run": 45, "bar": 15, "resend": 15, "overrun": 10, "dup": 8, "old": 7},
+    "plain":     {"run": 14, "hold_fill": 18, "resend": 14, "overrun": 14, "bar": 14,
+                  "chain": 8, "dup": 6, "old": 4, "msdu": 8},
+    "timed":     {"run": 40, "bar": 25, "resend": 12, "overrun": 10, "dup": 7, "old": 6},
     "releasing": {"resend": 40, "bar": 30, "overrun": 30},
 }
 GATED_TURNS = ("resend", "overrun", "dup", "old")
+RUN_LENGTH  = (4, 48)
 
 
 # ============================================================================
@@ -137,7 +138,7 @@ class Sender(Originator):
         yield from getattr(self, f"turn_{kind}")()
 
     def turn_run(self, count=None):
-        count = self.rng.randint(8, 96) if count is None else count
+        count = self.rng.randint(*RUN_LENGTH) if count is None else count
         for _ in range(count):
             if (self.timed and sn_dist(self.next, self.window_start()) >= self.win
                     and not self.test.gate_open(self)):
@@ -177,16 +178,16 @@ class Sender(Originator):
                 continue
             yield self.mpdu(sn, retry=1)
 
-    def turn_overrun(self):
+    def turn_overrun(self, behind=None):
         start = self.window_start()
         sn = sn_add(start, self.win + self.rng.randrange(HALF - self.win))
         if sn_dist(sn, self.next) < HALF:
             self.next = sn_add(sn, 1)
         self.test.moves += 1
         yield self.mpdu(sn)
-        yield from self.turn_run(self.rng.randint(0, 6))
+        yield from self.turn_run(self.rng.randint(0, 6) if behind is None else behind)
 
-    def turn_bar(self):
+    def turn_bar(self, behind=None):
         rng = self.rng
         start = self.window_start()
         roll = rng.random()
@@ -200,7 +201,15 @@ class Sender(Originator):
             self.next = ssn
         self.test.moves += 1
         yield self.env.bar(self.sta, self.tid, ssn)
-        yield from self.turn_run(rng.randint(0, 6))
+        yield from self.turn_run(rng.randint(0, 6) if behind is None else behind)
+
+    def turn_chain(self):
+        """Moves of one session back to back, each with a few frames of its own behind it."""
+        for _ in range(self.rng.randint(2, 5)):
+            if self.rng.random() < 0.5:
+                yield from self.turn_overrun(self.rng.randint(0, 3))
+            else:
+                yield from self.turn_bar(self.rng.randint(0, 3))
 
     def turn_dup(self):
         for _ in range(self.rng.randint(1, 4)):
@@ -316,9 +325,6 @@ class StressTest:
         senders = self.by_radio[radio]
         weights = [3 if sender.code is not None else 1 for sender in senders]
         while self.sent < RECORDS:
-            if rng.random() < INVALID_SHARE:
-                await env.send(radio, self.invalid())
-                continue
             sender = rng.choices(senders, weights)[0]
             if sender.paused:
                 await env.cycles(4)
@@ -327,6 +333,9 @@ class StressTest:
             for record in sender.turn():
                 if sender.paused:
                     break
+                if rng.random() < INVALID_SHARE:
+                    await env.send(radio, self.invalid())
+                    self.sent += 1
                 if sender.timed:
                     await FallingEdge(env.dut.clk)
                     env.flush(env.cycle - 1)
@@ -362,13 +371,17 @@ class StressTest:
             while self.gated:
                 await env.cycles(4)
             if rng.random() < 0.4:
+                env.log.info("stress: host stalled at cycle %d", env.cycle)
                 env.host_stall(True)
                 await env.wait_cycles(rng.randint(*STALL_CYCLES))
                 env.host_stall(False)
             else:
                 env.host_ready_prob = rng.uniform(*SLOW_READY)
+                env.log.info("stress: host ready in %.0f%% of cycles from cycle %d",
+                             100 * env.host_ready_prob, env.cycle)
                 await env.wait_cycles(rng.randint(*SLOW_CYCLES))
                 env.host_ready_prob = 1.0
+            env.log.info("stress: host ready from cycle %d", env.cycle)
             self.calm = True
             await env.wait_cycles(rng.randint(*READY_CYCLES))
         self.calm = True
