@@ -392,7 +392,8 @@ table below.
        past it or up to 2,047 past it, chains of 2 to 5 such moves, retried
        copies of recent frames, old frames and MSDUs of 2 to 4 fragments.
        Each overrun and BlockAckReq is followed by up to 6 frames of its own
-       session (up to 3 within a chain).
+       session (up to 3 within a chain). Each radio interleaves the turns of
+       1, 2 or 4 sessions at random, a width drawn for each host stretch.
      - Releases that cross pages, in-order frames that cross a page
        boundary while later positions are held, and records of a session
        handed over while its own move runs

@@ -54,6 +54,7 @@ TURNS = {
 }
 GATED_TURNS = ("resend", "overrun", "dup", "old")
 RUN_LENGTH  = (4, 48)
+TURN_WIDTHS = (1, 2, 4)
 
 
 # ============================================================================
@@ -240,6 +241,7 @@ class StressTest:
         self.by_station = {}
         self.parted = []
         self.calm = True
+        self.width = 1
         self.gated = 0
         self.sent = 0
         self.done = False
@@ -320,38 +322,49 @@ class StressTest:
                         self.rng.randrange(4096))
 
     async def feed(self, radio):
+        """Records of the turns of a few sessions at once, interleaved at random. New turns
+        stop at the record count, and the turns under way end."""
         env = self.env
         rng = self.rng
         senders = self.by_radio[radio]
         weights = [3 if sender.code is not None else 1 for sender in senders]
-        while self.sent < RECORDS:
-            sender = rng.choices(senders, weights)[0]
-            if sender.paused:
+        active = []
+        while active or self.sent < RECORDS:
+            while len(active) < self.width and self.sent < RECORDS:
+                sender = rng.choices(senders, weights)[0]
+                if sender.busy or sender.paused:
+                    break
+                sender.busy = True
+                active.append((sender, sender.turn()))
+            if not active:
                 await env.cycles(4)
                 continue
-            sender.busy = True
-            for record in sender.turn():
-                if sender.paused:
-                    break
-                if rng.random() < INVALID_SHARE:
-                    await env.send(radio, self.invalid())
-                    self.sent += 1
-                if sender.timed:
-                    await FallingEdge(env.dut.clk)
-                    env.flush(env.cycle - 1)
-                gated = not self.exempt(sender, record)
-                if gated and not self.gate_open(sender):
-                    self.dropped += 1
-                    if record.kind != BAR:
-                        sender.lost.append(record.sn)
-                    continue
-                self.gated += gated
-                await env.send(radio, record)
-                self.gated -= gated
+            index = rng.randrange(len(active))
+            sender, turn = active[index]
+            record = None if sender.paused else next(turn, None)
+            if record is None:
+                sender.busy = False
+                del active[index]
+                continue
+
+            if rng.random() < INVALID_SHARE:
+                await env.send(radio, self.invalid())
                 self.sent += 1
-                if rng.random() < 0.1:
-                    await env.cycles(rng.randint(1, 8))
-            sender.busy = False
+            if sender.timed:
+                await FallingEdge(env.dut.clk)
+                env.flush(env.cycle - 1)
+            gated = not self.exempt(sender, record)
+            if gated and not self.gate_open(sender):
+                self.dropped += 1
+                if record.kind != BAR:
+                    sender.lost.append(record.sn)
+                continue
+            self.gated += gated
+            await env.send(radio, record)
+            self.gated -= gated
+            self.sent += 1
+            if rng.random() < 0.1:
+                await env.cycles(rng.randint(1, 8))
 
     async def ask(self, radio):
         env = self.env
@@ -367,6 +380,7 @@ class StressTest:
         env = self.env
         rng = self.rng
         while not self.done:
+            self.width = rng.choice(TURN_WIDTHS)
             self.calm = False
             while self.gated:
                 await env.cycles(4)
