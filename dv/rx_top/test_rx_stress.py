@@ -8,7 +8,8 @@ import cocotb
 from cocotb.triggers import FallingEdge
 
 from rx_model.model import PIPE
-from rx_model.records import BAR, HALF, NON_QOS, PAGE_SNS, STATUS_NAME, sn_add, sn_dist
+from rx_model.records import (BAR, HALF, NON_QOS, PAGE_SNS, STATUS_NAME, WIN_SIZE, sn_add,
+                              sn_dist)
 from rx_tb import regs
 from rx_tb.env import RxEnv
 from rx_top.test_rx_random import Originator
@@ -415,7 +416,10 @@ class StressTest:
             agreed = [sender for sender in self.senders if sender.code is not None]
             if roll < 0.5 and agreed:
                 sender = rng.choice(agreed)
+                start = env.cycle
                 await env.agr_del(sender.sta, sender.tid)
+                env.log.info("stress: agreement delete of %d/%d from cycle %d to %d",
+                             sender.sta, sender.tid, start, env.cycle)
                 sender.restart(None, sender.next)
                 self.parted.append(sender)
                 self.commands["agreement delete"] += 1
@@ -432,6 +436,9 @@ class StressTest:
         ssn = sn_add(sender.next, -rng.randrange(64)) if rng.random() < 0.5 else \
             rng.randrange(4096)
         await self.env.agr_add(sender.sta, sender.tid, code, ssn)
+        self.env.log.info("stress: agreement add of %d/%d, window %d from %d, at cycle %d",
+                          sender.sta, sender.tid, WIN_SIZE[code],
+                          ssn, self.env.cycle)
         sender.restart(code, ssn)
 
     async def station_delete(self, sta):
@@ -461,7 +468,9 @@ class StressTest:
 
         agreed = [sender for sender in senders if sender.code is not None]
         parted = [sender for sender in self.parted if sender.sta == sta]
+        start = env.cycle
         await env.sta_del(sta)
+        env.log.info("stress: station delete of %d from cycle %d to %d", sta, start, env.cycle)
         await env.enable_stations([sta])
         for sender in agreed + parted:
             if sender in self.parted:
