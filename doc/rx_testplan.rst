@@ -416,11 +416,13 @@ table below.
      - In-order frames past every held frame and BlockAckReqs at any time.
        Resends, overruns, copies and old frames only while the host takes
        every beat, fewer than 64 descriptors are due and the race window of
-       section 1.4 opens at least 300 cycles later. No fragments under an
-       agreement.
+       section 1.4 opens at least 300 cycles later, and the host then stays
+       ready for 300 cycles after the last such record. No fragments under
+       an agreement.
      - The model decides frames past every held frame and BlockAckReqs
        whichever side of a skip they fall, and no other record may meet a
-       skip that may be due.
+       skip that may be due. A stalled port can delay the processing of a
+       record past the skip (section 6.6 of the specification).
    * - Space
      - Only resends, overruns and BlockAckReqs while the held frames and the
        descriptors due exceed 16,000
@@ -436,10 +438,12 @@ table below.
    * - Commands
      - Every 300 to 1,500 cycles: an agreement delete (50%), the re-add of a
        deleted agreement with a new window and start (30%) or a station
-       delete (20%). A station delete stops the station's senders, waits
-       until none of its timeout sessions can skip within 50 cycles, then
-       enables the station again and adds its agreements back. Each command
-       is waited for with ``CMD_BUSY``.
+       delete (20%). A station delete stops the station's senders and waits
+       until its timeout sessions hold no frames, or until the gate of the
+       timeout sessions above is open for it, in which case the host stays
+       ready until the delete is done. It then enables the station again and
+       adds its agreements back. Each command is waited for with
+       ``CMD_BUSY``.
      - Deletes while the step engine and the host are busy. Records of the
        station around the ``STA_EN`` writes and a station delete that meets
        a skip are cases the model does not decide.

@@ -41,9 +41,12 @@ COMMAND_GAP       = (300, 1500)
 QUERY_GAP         = (30, 300)
 CLEAR_WAIT        = 8000
 
-# A gated record of a timeout session must be handed over this many cycles
-# before the model's race window opens. The gate is open only while the host
-# takes every beat and few descriptors are due, so the input takes it quickly.
+# A gated record of a timeout session, or a station delete of a station whose
+# timeout sessions hold frames, must be handed over this many cycles before
+# the model's race window opens. The gate is open only while the host takes
+# every beat and few descriptors are due, so the input takes it quickly, and
+# the host stays ready for this long after the last one, because a stalled
+# port can delay its processing past the skip.
 GUARD             = 300
 CALM_BACKLOG      = 64
 
@@ -385,6 +388,7 @@ class StressTest:
             self.calm = False
             while self.gated:
                 await env.cycles(4)
+            await env.wait_cycles(GUARD)
             if rng.random() < 0.4:
                 env.log.info("stress: host stalled at cycle %d", env.cycle)
                 env.host_stall(True)
@@ -444,7 +448,8 @@ class StressTest:
     async def station_delete(self, sta):
         """Delete a station in mid-traffic, enable it again and give back its agreements.
         Its senders stop first, because records around the STA_EN write race it, and a
-        delete must not meet a skip that may be due."""
+        delete must not meet a skip that may be due, so the host is held ready until it
+        is done."""
         env = self.env
         senders = self.by_station.get(sta, [])
         for sender in senders:
@@ -457,7 +462,11 @@ class StressTest:
             env.flush(env.cycle - 1)
             windows = [env.model.timeout_window(agr) for agr in
                        (sender.agreement() for sender in senders if sender.timed) if agr]
-            if all(window is None or env.cycle + 50 < window[1] - PIPE for window in windows):
+            if all(window is None for window in windows):
+                break
+            if (self.calm and len(env.model.expected) < CALM_BACKLOG
+                    and all(window is None or env.cycle + GUARD < window[1] - PIPE
+                            for window in windows)):
                 break
             if env.cycle - start > CLEAR_WAIT:
                 self.commands["station delete given up"] += 1
@@ -469,7 +478,9 @@ class StressTest:
         agreed = [sender for sender in senders if sender.code is not None]
         parted = [sender for sender in self.parted if sender.sta == sta]
         start = env.cycle
+        self.gated += 1
         await env.sta_del(sta)
+        self.gated -= 1
         env.log.info("stress: station delete of %d from cycle %d to %d", sta, start, env.cycle)
         await env.enable_stations([sta])
         for sender in agreed + parted:
