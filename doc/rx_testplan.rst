@@ -326,8 +326,8 @@ wrapper in two states from random values.
        burst, senders moved between radios, and host backpressure. Every
        in-order frame is held to the bound of section 12 while the host is
        ready.
-   * - ``rx_top_stress_engine``, ``_seed2``, ``_seed3``
-     - 21, 22, 23
+   * - ``rx_top_stress_engine``, ``_seed2`` to ``_seed7``
+     - 21, 22, 23, 28, 36, 37, 42
      - ``test_rx_stress``
      - 50,000 records from 60 to 120 agreements and about 70 sessions
        without one on three radios, aimed at the step engine: held runs
@@ -343,7 +343,8 @@ wrapper in two states from random values.
 The core set simulates some 400,000 cycles, which take about three and a
 half minutes on the event simulator run one test at a time. Nearly half of
 that is the reset sweep of 9,300 cycles that starts each of the 21 cocotb
-tests. A test in which records are offered or descriptors are due, but no
+tests. Each entry of the step engine stress adds 150,000 to 170,000 cycles,
+about 70 seconds. A test in which records are offered or descriptors are due, but no
 record is taken and no descriptor delivered for 20,000 cycles with the host
 not stalled by the test, fails at once rather than at its watchdog.
 
@@ -358,8 +359,10 @@ Every descriptor is checked by the model for its status, ``SKIP`` and place
 in its session, every answer against the scoreboards, and ``RxEnv.drain``
 then requires that every record has left exactly once. A hang fails on the
 check of 20,000 cycles without progress, on ``CMD_BUSY`` or the drain not
-ending, or on the watchdog of 2,000,000 cycles. The settings are given in the
-table below.
+ending, or on the watchdog of 2,000,000 cycles. Seeds 21, 22 and 23 were
+chosen before the first run. Seeds 28, 36, 37 and 42 (``_seed4`` to
+``_seed7``) are those of seeds 24 to 47 that failed, and are kept for their
+failures. The settings are given in the table below.
 
 .. list-table:: Step engine stress setting
    :header-rows: 1

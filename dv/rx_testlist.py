@@ -94,6 +94,12 @@ RX_TESTS += [
                 random_init=True),
 ]
 
+# Further seeds of the step engine stress, taken from a run of seeds 24 to 47
+RX_TESTS += [
+    rx_top_test(f"rx_top_stress_engine_seed{index}", "test_rx_stress", seed=seed, timeout=900)
+    for index, seed in ((4, 28), (5, 36), (6, 37), (7, 42))
+]
+
 # ============================================================================
 # Targets and review findings
 # ============================================================================
