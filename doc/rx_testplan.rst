@@ -343,8 +343,8 @@ wrapper in two states from random values.
 The core set simulates some 400,000 cycles, which take about three and a
 half minutes on the event simulator run one test at a time. Nearly half of
 that is the reset sweep of 9,300 cycles that starts each of the 21 cocotb
-tests. Each entry of the step engine stress adds 150,000 to 170,000 cycles,
-about 70 seconds. A test in which records are offered or descriptors are due, but no
+tests. An entry of the step engine stress that runs to its end simulates 135,000
+to 155,000 cycles in about 70 seconds. A test in which records are offered or descriptors are due, but no
 record is taken and no descriptor delivered for 20,000 cycles with the host
 not stalled by the test, fails at once rather than at its watchdog.
 
