@@ -85,6 +85,16 @@ RX_TESTS += [
     rx_top_test("rx_top_random", "test_rx_random", seed=14, timeout=900),
     rx_top_test("rx_top_random_seed2", "test_rx_random", seed=15, timeout=900,
                 random_init=True),
+    rx_top_test("rx_top_stress_engine", "test_rx_stress", seed=21, timeout=900),
+    rx_top_test("rx_top_stress_engine_seed2", "test_rx_stress", seed=22, timeout=900),
+    rx_top_test("rx_top_stress_engine_seed3", "test_rx_stress", seed=23, timeout=900,
+                random_init=True),
+]
+
+# Further seeds of the step engine stress, taken from a run of seeds 24 to 47
+RX_TESTS += [
+    rx_top_test(f"rx_top_stress_engine_seed{index}", "test_rx_stress", seed=seed, timeout=900)
+    for index, seed in ((4, 28), (5, 36), (6, 37), (7, 42))
 ]
 
 # ============================================================================
