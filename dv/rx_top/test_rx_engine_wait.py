@@ -37,8 +37,8 @@ def check_in_order(env, name, probes):
         late_probes = sum(1 for row in over if row[3] in probe_addresses)
         raise AssertionError(
             f"in-order descriptor {env.results[addr]} left {cycles} cycles after its handshake,"
-            f" with {env.backlogs[addr]} descriptors that leave at once handed over before it"
-            f" still due (allowance {allowance}, bound {IN_ORDER_LIMIT + allowance} cycles);"
+            f" with {env.backlogs[addr]} descriptors that leave at once ahead of it at its"
+            f" handshake (allowance {allowance}, bound {IN_ORDER_LIMIT + allowance} cycles);"
             f" {len(over)} of {len(rows)} in-order frames past the bound, {late_probes} of"
             f" them probes")
 
