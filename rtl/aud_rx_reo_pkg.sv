@@ -14,7 +14,6 @@ package aud_rx_reo_pkg;
   localparam int OPBUF_W = $clog2(OPBUF_DEPTH);
   localparam int DIRQ_DEPTH = 4;
   localparam int RELQ_DEPTH = 3;
-  localparam int ORDER_W = 4;  // age tags of the output queues
   localparam int BLK_W = SN_W - POS_W;  // 64-position blocks of the sequence space
   localparam int STA_OPS = N_TID;  // delete operations of a station delete
   localparam int CHECK_GAP = 4;  // the sweep gets a grant at least this often

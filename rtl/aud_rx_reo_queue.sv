@@ -37,21 +37,20 @@ module aud_rx_reo_queue
   // ==========================================================================
 
   dir_t                  dir_data_r  [DIRQ_DEPTH];
-  logic [   ORDER_W-1:0] dir_tag_r   [DIRQ_DEPTH];
+  logic [RELQ_DEPTH-1:0] dir_wait_r  [DIRQ_DEPTH];
   logic [DIRQ_DEPTH-1:0] dir_used_r;
   logic [        DW-1:0] dir_head_r;
   logic [        DW-1:0] dir_tail_r;
   logic [          DW:0] dir_count_r;
 
   rel_t                  rel_data_r  [RELQ_DEPTH];
-  logic [   ORDER_W-1:0] rel_tag_r   [RELQ_DEPTH];
+  logic [DIRQ_DEPTH-1:0] rel_wait_r  [RELQ_DEPTH];
   logic [RELQ_DEPTH-1:0] rel_used_r;
   logic [RELQ_DEPTH-1:0] rel_mark_r;
   logic [        RW-1:0] rel_head_r;
   logic [        RW-1:0] rel_tail_r;
   logic [          RW:0] rel_count_r;
 
-  logic [   ORDER_W-1:0] order_r;
   logic                  dir_pop;
   logic                  rel_pop;
 
@@ -63,33 +62,26 @@ module aud_rx_reo_queue
     return (index == RW'(RELQ_DEPTH - 1)) ? '0 : index + 1'b1;
   endfunction
 
-  // Age tags: a is older than b
-  function automatic logic older(input logic [ORDER_W-1:0] a, input logic [ORDER_W-1:0] b);
-    logic [ORDER_W-1:0] gap;
-    gap = b - a;
-    return gap != '0 && !gap[ORDER_W-1];
-  endfunction
-
   // ==========================================================================
   // Session order between the queues
   // ==========================================================================
 
   // Release head, selected over the three entries so that no index passes
   // the end of the queue
-  rel_t               rel_head_data;
-  logic [ORDER_W-1:0] rel_head_tag;
-  logic               rel_head_used;
-  logic               rel_head_mark;
+  rel_t                  rel_head_data;
+  logic [DIRQ_DEPTH-1:0] rel_head_wait;
+  logic                  rel_head_used;
+  logic                  rel_head_mark;
 
   always_comb begin
     rel_head_data = rel_data_r[0];
-    rel_head_tag  = rel_tag_r[0];
+    rel_head_wait = rel_wait_r[0];
     rel_head_used = rel_used_r[0];
     rel_head_mark = rel_mark_r[0];
     for (int index = 1; index < RELQ_DEPTH; index++) begin
       if (rel_head_r == RW'(index)) begin
         rel_head_data = rel_data_r[index];
-        rel_head_tag  = rel_tag_r[index];
+        rel_head_wait = rel_wait_r[index];
         rel_head_used = rel_used_r[index];
         rel_head_mark = rel_mark_r[index];
       end
@@ -98,27 +90,15 @@ module aud_rx_reo_queue
 
   // A head waits for older entries of its own session in the other queue,
   // so that the output unit sees each session's entries in decision order.
+  // Each entry records at its push the entries of its session already in the
+  // other queue, and a bit clears when that entry is taken. Direct entries of
+  // other sessions pass a waiting release without limit, so an age count of
+  // any fixed width would wrap.
   logic dir_blocked;
   logic rel_blocked;
 
-  always_comb begin
-    dir_blocked = 1'b0;
-    rel_blocked = 1'b0;
-    for (int index = 0; index < RELQ_DEPTH; index++) begin
-      if (rel_used_r[index] && rel_data_r[index].sess == dir_data_r[dir_head_r].sess && older(
-              rel_tag_r[index], dir_tag_r[dir_head_r]
-          )) begin
-        dir_blocked = 1'b1;
-      end
-    end
-    for (int index = 0; index < DIRQ_DEPTH; index++) begin
-      if (dir_used_r[index] && dir_data_r[index].sess == rel_head_data.sess && older(
-              dir_tag_r[index], rel_head_tag
-          )) begin
-        rel_blocked = 1'b1;
-      end
-    end
-  end
+  assign dir_blocked = dir_wait_r[dir_head_r] != '0;
+  assign rel_blocked = rel_head_wait != '0;
 
   assign o_dir_valid = dir_used_r[dir_head_r] && !dir_blocked;
   assign o_dir       = dir_data_r[dir_head_r];
@@ -160,10 +140,8 @@ module aud_rx_reo_queue
       rel_head_r  <= '0;
       rel_tail_r  <= '0;
       rel_count_r <= '0;
-      order_r     <= '0;
       o_cmd_done  <= 1'b0;
     end else begin
-      order_r    <= order_r + ORDER_W'(i_dir_push) + ORDER_W'(i_rel_push);
       o_cmd_done <= done_now || (rel_pop && rel_head_mark);
 
       if (dir_pop) begin
@@ -193,15 +171,57 @@ module aud_rx_reo_queue
     end
   end
 
-  // A direct entry pushed with a release is older than it
+  // Waits of new entries. A direct entry pushed with a release of its
+  // session is the older of the two.
+  logic [RELQ_DEPTH-1:0] dir_wait_new;
+  logic [DIRQ_DEPTH-1:0] rel_wait_new;
+
+  always_comb begin
+    for (int index = 0; index < RELQ_DEPTH; index++) begin
+      dir_wait_new[index] = rel_used_r[index] && rel_data_r[index].sess == i_dir.sess
+                          && !(rel_pop && rel_head_r == RW'(index));
+    end
+    for (int index = 0; index < DIRQ_DEPTH; index++) begin
+      rel_wait_new[index] = (dir_used_r[index] && dir_data_r[index].sess == i_rel.sess
+                             && !(dir_pop && dir_head_r == DW'(index)))
+                          || (i_dir_push && dir_tail_r == DW'(index) && i_dir.sess == i_rel.sess);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int index = 0; index < DIRQ_DEPTH; index++) begin
+        dir_wait_r[index] <= '0;
+      end
+      for (int index = 0; index < RELQ_DEPTH; index++) begin
+        rel_wait_r[index] <= '0;
+      end
+    end else begin
+      for (int index = 0; index < DIRQ_DEPTH; index++) begin
+        if (rel_pop) begin
+          dir_wait_r[index][rel_head_r] <= 1'b0;
+        end
+      end
+      for (int index = 0; index < RELQ_DEPTH; index++) begin
+        if (dir_pop) begin
+          rel_wait_r[index][dir_head_r] <= 1'b0;
+        end
+      end
+      if (i_dir_push) begin
+        dir_wait_r[dir_tail_r] <= dir_wait_new;
+      end
+      if (i_rel_push) begin
+        rel_wait_r[rel_tail_r] <= rel_wait_new;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (i_dir_push) begin
       dir_data_r[dir_tail_r] <= i_dir;
-      dir_tag_r[dir_tail_r]  <= order_r;
     end
     if (i_rel_push) begin
       rel_data_r[rel_tail_r] <= i_rel;
-      rel_tag_r[rel_tail_r]  <= order_r + ORDER_W'(i_dir_push);
     end
   end
 

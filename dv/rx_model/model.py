@@ -8,9 +8,9 @@ from dataclasses import dataclass, field
 
 from rx_tb import regs
 from .records import (ANS_NO_CONTEXT, ANS_OK, BAR, CNT_MOD, DEFRAG_ERROR, DELIVERED, DUPLICATE,
-                      FLUSHED, FULL_SIZES, HALF, INVALID, LEN_MAX, MPDU, N_RADIO, N_TID, NO_SPACE,
-                      OLD, PAGE_SNS, RESERVE_MAX, TIME_MOD, WIN_SIZE, Delivery, RxRecord,
-                      answer_beats, sn_add, sn_dist)
+                      FLUSHED, FRAGMENT_CYCLES, FULL_SIZES, HALF, INVALID, LEN_MAX, MPDU, N_RADIO,
+                      N_TID, NO_SPACE, OLD, PAGE_SNS, RESERVE_MAX, TIME_MOD, WIN_SIZE, Delivery,
+                      RxRecord, answer_beats, sn_add, sn_dist)
 
 # ============================================================================
 # Timing allowances

@@ -24,6 +24,7 @@ RESERVE_MAX     = 48
 TIME_MOD        = 1 << 16
 CNT_MOD         = 1 << 32
 WIN_SIZE        = (64, 256, 512, 1024)
+FRAGMENT_CYCLES = 3      # delivery cycles of one descriptor of an MSDU made of fragments
 
 MPDU, BAR = 0, 1
 

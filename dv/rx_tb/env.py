@@ -16,8 +16,8 @@ from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamMonitor, AxiStr
     AxiStreamSource
 
 from rx_model.model import RADIO_SKEW, Model, ModelError
-from rx_model.records import (BAR, FULL_SIZES, MPDU, N_RADIO, STATUS_NAME, Answer, AnswerHeader,
-                              Query, RxRecord, answer_beats)
+from rx_model.records import (BAR, FRAGMENT_CYCLES, FULL_SIZES, MPDU, N_RADIO, STATUS_NAME,
+                              Answer, AnswerHeader, Query, RxRecord, answer_beats)
 
 from . import regs
 
@@ -25,7 +25,6 @@ CLOCK_NS = 2
 INIT_LIMIT = 9300
 HEADER_LIMIT = 64
 IN_ORDER_LIMIT = 32
-FRAGMENT_CYCLES = 3
 CHECK_PERIOD = 256
 STUCK_CYCLES = 20000
 

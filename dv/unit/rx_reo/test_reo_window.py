@@ -353,3 +353,23 @@ async def test_run_step_rate(dut):
     dut._log.info("run across %d blocks: %d release entries in %d cycles", count, count, span)
     assert count >= 7, f"{count} release entries, fewer than the 7 blocks released"
     assert span <= count + 1, f"{count} block steps took {span} cycles"
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_direct_behind_long_waiting_release(dut):
+    """A direct entry leaves after an older release entry of its session, however
+    many direct entries of other sessions passed that release while it waited."""
+    bench = await start(dut, 11)
+    bench.add(5, 0, 0, WIN_64)
+    bench.mpdu(5, 0, 1)
+    await bench.settle()
+
+    bench.hold_rel = True
+    bench.mpdu(5, 0, 0)
+    for seq in range(40):
+        bench.mpdu(7, 0, seq, qos=0)
+    bench.mpdu(5, 0, 2)
+    await bench.cycles(300)
+    bench.hold_rel = False
+    await bench.settle()
+    bench.check()
