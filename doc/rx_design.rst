@@ -978,11 +978,14 @@ at once when none is queued.
 5.9 Delivery queues
 -------------------
 
-Direct entries go to a 4-entry queue and release entries to a 3-entry queue,
-each entry tagged with its decision order. A head is offered only when no
-older entry of its own session waits in the other queue, so the output unit
-receives each session's entries in decision order, while entries of other
-sessions pass a waiting release. The decide stage acts only when both queues
+Direct entries go to a 4-entry queue and release entries to a 3-entry queue.
+Each entry keeps a mask of the entries of its own session that were in the
+other queue when it was pushed (a direct entry pushed with a release of its
+session is the older), and a bit clears when its entry is taken. A head is
+offered only when its mask is clear, so the output unit receives each
+session's entries in decision order, while entries of other sessions pass a
+waiting release for as long as it waits. Age tags of a fixed width would
+wrap under such passing. The decide stage acts only when both queues
 have room for the entries of this cycle and of the write stage. Three release
 entries let the engine push one release in every cycle while the output unit
 takes one in every cycle.
