@@ -513,6 +513,11 @@ matches; any other failure, time-out or simulator error fails `make test`.
   `rx_latency_engine_wait_random` (`make test`, about 1,400 window moves and
   BlockAckReqs of 90 sessions in 28,000 cycles) fails the in-order bound for
   50 to 68 of about 900 probes, the worst 564 cycles after its handshake.
+- `rx_top_stress_engine_seed7` (`make test`) skipped a gap of session 30/6
+  later than section 6.5 of `doc/rx_interface.rst` allows on the RTL before
+  the park mark and delivery queue changes of this tree, also with the
+  delivery queue change alone, and passes on this RTL. The cause was not
+  traced, so a late skip may remain under other timing.
 - The in-order row of section 12 of `doc/rx_interface.rst` is derived in
   section 4.7 of `doc/rx_design.rst` without the step engine's page reads
   and the copies of parked operations, the eight operations of a station
