@@ -440,6 +440,7 @@ module aud_rx_reo_step
   logic                final_nxt;
   logic [    SN_W-1:0] hold_gap;
   logic                run_after;
+  logic                run_seq;
 
   // Start of a move toward target: the start block, the next mapped block,
   // or the target straight away when nothing is held before it
@@ -480,6 +481,7 @@ module aud_rx_reo_step
     final_nxt     = eng_ctx ? final_r : 1'b0;
     hold_gap      = '0;
     run_after     = 1'b0;
+    run_seq       = 1'b0;
 
     dir.desc      = op.desc;
     dir.sess      = op.sess;
@@ -565,18 +567,8 @@ module aud_rx_reo_step
         OP_BAR: begin
           if (st.agr && offset != '0 && !offset[SN_W-1] && bar_quiet) begin
             st.start = seq;
-            if (first_gap == offset) begin
-              released_step = 1'b1;
-              phase_nxt     = PH_RUN;
-              if (skip_on) begin
-                read_req = 1'b1;
-                read_blk = blk_of(seq) + 1'b1;
-              end else begin
-                done = 1'b1;
-              end
-            end else begin
-              done = 1'b1;
-            end
+            run_seq  = first_gap == offset;
+            done     = first_gap != offset;
           end else if (st.agr && offset != '0 && !offset[SN_W-1]) begin
             target_nxt = seq;
             phase_nxt  = PH_MOVE;
@@ -614,14 +606,7 @@ module aud_rx_reo_step
             end
             done = 1'b1;
           end else if (op.run ? st.agr && st.start == seq : expired && st.first_sn == seq) begin
-            released_step = 1'b1;
-            phase_nxt     = PH_RUN;
-            if (skip_on) begin
-              read_req = 1'b1;
-              read_blk = blk_of(seq) + 1'b1;
-            end else begin
-              done = 1'b1;
-            end
+            run_seq = 1'b1;
           end else begin
             done = 1'b1;
           end
@@ -680,6 +665,19 @@ module aud_rx_reo_step
           done = 1'b1;
         end
       endcase
+
+      // Run released from seq on its own page, and in the engine when it
+      // fills that page and goes on
+      if (run_seq) begin
+        released_step = 1'b1;
+        phase_nxt     = PH_RUN;
+        if (skip_on) begin
+          read_req = 1'b1;
+          read_blk = blk_of(seq) + 1'b1;
+        end else begin
+          done = 1'b1;
+        end
+      end
 
       // A move goes to its first block, or straight to the target. A wait
       // leaves phase_nxt at the last operation's phase, so it is excluded.
