@@ -423,6 +423,9 @@ The model also fixed these choices of the design:
   about two million states with no error.
 - A drain-to-idle liveness property. Its pass proved about 400 states per
   second and was stopped, so hangs are caught as deadlocks only.
+- The one-cycle decisions of a frame past the window or a BlockAckReq
+  that stops short of, or at, a known first held frame (section 5.5 of the
+  design document). In the model such moves take the step engine.
 - The reads ahead of the engine. The model reads the next block in the
   cycle of each step, where the RTL reads along the predicted blocks and
   decides a step when its block arrives. In both, a read misses the writes of

@@ -472,7 +472,7 @@ test and their reasons are in `doc/rx_testplan.rst`, section 3.
 | Records taken while windows of 64 move every 300 cycles, each releasing 1, 10 or 30 frames and holding one fewer behind the new start, every radio offering a record each cycle | up to 20 cycles per move in the step engine, plus one per record of its own session handed over meanwhile | 1.9, 11.6 and 31.6 cycles per move (0.994, 0.961 and 0.895 records per cycle), none for a move that releases nothing | `make test` (`rx_rate_window_moves_*`) |
 | Gap skipped after its reorder timeout, up to 175 sessions holding frames | within one tick plus one sweep pass | 11 to 675 cycles after the timeout, at most 88% of the bound | `make test` (`rx_target_timeout`) |
 | Chained gaps of 20 sessions, each skipped within `REO_TIMEOUT + 1` ticks plus 4H + 64 cycles of its first frame's handshake | every gap | every gap, at least 40 cycles inside its bound | `make test` (`rx_timeout_chain`, `_seed2`, `_seed3`) |
-| Protocol models | no error | session model 293,724 states, pipeline model 1,822,423 states, no error | `make model` |
+| Protocol models | no error | session model 293,724 states, pipeline model 1,835,013 states, no error | `make model` |
 | Line and branch coverage of the receive RTL, its tests on Verilator | 90% each, every cover point hit | 99.9% of lines, 99.4% of branches, all 34 cover points hit | `make coverage` |
 | Clock at the slow corner, full size, synthesis with a layout estimate, reset timed | 480 MHz | met, +27 ps at 2,083 ps | `make synth` |
 | Cells, registers, area, full size | | 380,239 cells, 87,165 registers, 1,201,672 um^2 | `make synth` |
