@@ -367,12 +367,7 @@ then requires that every record has left exactly once. A hang fails on the
 check of 20,000 cycles without progress, on ``CMD_BUSY`` or the drain not
 ending, or on the watchdog of 2,000,000 cycles. Seeds 21, 22 and 23 were
 chosen before the first run. Seeds 28, 36, 37 and 42 (``_seed4`` to
-``_seed7``) are those of seeds 24 to 47 that failed on an earlier RTL, and
-are kept for those failures. Seeds 28, 36 and 37 delivered descriptors of a
-session out of order, and 37 then hung, because the session pipeline's
-delivery queues ordered entries by age tags that wrapped. Seed 42 skipped a
-gap later than section 6.5 allows on that RTL, and the cause was not traced.
-All seven pass on this one. The settings are given in the table below.
+``_seed7``) are kept because they failed on an earlier RTL. The settings are given in the table below.
 
 .. list-table:: Step engine stress setting
    :header-rows: 1
