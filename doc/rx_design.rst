@@ -1053,10 +1053,10 @@ ready in every cycle.
      - ``rx_reo_rates``
 
 In the full-size synthesis of the receive engine at the slow corner, the
-unit's latest path runs from the engine's busy flag through the decision to
-the engine's copy of the session state, and meets the 2,083 ps clock by an
-estimated 3.3 ps. This estimate moves by about 10 ps between runs on nearby
-RTL, as does that of the scoreboard unit.
+unit's latest path runs from the state at the write stage through the
+forwarding and the decision to the follow-up register, and meets the
+2,083 ps clock by an estimated 48.7 ps. This estimate moved by tens of
+picoseconds between runs on nearby RTL.
 
 A check of a TID with a timeout takes one pipeline slot, so while sessions
 of such TIDs hold frames the sweep takes up to one cycle in four from the
