@@ -1144,12 +1144,13 @@ class Model:
     def late(self, cycle):
         """Timeouts and expiries overdue at this cycle, while the host takes every beat.
 
-        The frames of a skip or an expiry made at its latest time queue behind every
-        descriptor due then. Those still due are counted, and so are those that have left
-        since, because they include releases by other timeouts, which the model does not
-        predict and so never holds as due. The bound holds only while the host takes every
-        beat from the handshake on, because a stalled port can delay the processing of the
-        frame itself, and with it the time at which it is held."""
+        The frames of a skip made at its latest time queue behind every descriptor due
+        then. Those still due are counted, and so are those that have left since, because
+        they include releases by other timeouts, which the model does not predict and so
+        never holds as due. The bound holds only while the host takes every beat from the
+        handshake on, because a stalled port can delay the processing of the frame itself,
+        and with it the time at which it is held. An expiry is held to the stricter count
+        of the descriptors still due alone."""
         problems = []
         slack = LATE_SLACK + len(self.expected)
         for agr in self.agreements.values():
@@ -1160,8 +1161,7 @@ class Model:
                                 f" {window[0].sn} not seen by cycle {cycle}, due by {window[2]}")
         for ctx in self.contexts.values():
             window = self.expiry_window(ctx)
-            if (window and cycle > window[2] + slack + self.port_since(window[2])
-                    and not self.stalled(ctx.opened, cycle)):
+            if window and cycle > window[2] + slack and not self.stalled(window[0], cycle):
                 problems.append(f"fragments of station {ctx.key[0]} TIDX {ctx.key[1]} not"
                                 f" expired by cycle {cycle}, due by {window[2]}")
         return problems
