@@ -831,9 +831,9 @@ agreement row, and everything else is common.
 ``T`` is the first cycle in which the host holds ``i_dlv_tready`` high for
 good, and ``B`` is the number of descriptors handed over and not yet left at
 that point, counted by the model. Only MPDUs handed over after ``T`` are
-judged for latency. Their allowance is the model's backlog at the handshake
-(section 1.2), so the descriptors still waiting from the backpressure phase
-count in it as at-once descriptors ahead that have not left.
+judged for latency. Their allowance is that of section 1.2, so the
+descriptors still waiting from the backpressure phase that leave ahead of
+them count in it as at-once descriptors ahead.
 
 The rate test watches ``i_rx_tvalid`` and ``o_rx_tready`` of every radio from
 ``T + B + 32`` to the last handshake. By then every descriptor due at ``T``
