@@ -473,7 +473,7 @@ test and their reasons are in `doc/rx_testplan.rst`, section 3.
 | Gap skipped after its reorder timeout, up to 175 sessions holding frames | within one tick plus one sweep pass | 11 to 675 cycles after the timeout, at most 88% of the bound | `make test` (`rx_target_timeout`) |
 | Chained gaps of 20 sessions, each skipped within `REO_TIMEOUT + 1` ticks plus 4H + 64 cycles of its first frame's handshake | every gap | every gap, at least 40 cycles inside its bound | `make test` (`rx_timeout_chain`, `_seed2`, `_seed3`) |
 | Protocol models | no error | session model 293,724 states, pipeline model 1,835,013 states, no error | `make model` |
-| Line and branch coverage of the receive RTL, its tests on Verilator | 90% each, every cover point hit | 99.9% of lines, 99.4% of branches, all 34 cover points hit | `make coverage` |
+| Line and branch coverage of the receive RTL, its tests on Verilator | 90% each, every cover point hit | 99.9% of lines, 99.5% of branches, all 34 cover points hit | `make coverage` |
 | Clock at the slow corner, full size, synthesis with a layout estimate, reset timed | 480 MHz | met, +49 ps at 2,083 ps | `make synth` |
 | Cells, registers, area, full size | | 379,712 cells, 87,157 registers, 1,201,478 um^2 | `make synth` |
 | RAM macros, full size | | 4,136 register files (128 x 64), 5 (64 x 64), 16 SRAM (256 x 32) | `make synth` |
