@@ -366,6 +366,13 @@ module aud_rx_reo_step
   // choice between one cycle and the engine does not wait for the step
   assign skip_on = (mask_now | below(pos_of(seq))) == '1 && st_in.front[idx_of(blk_of(seq)+1'b1)];
 
+  // The run behind a frame at its window start goes on into the next block,
+  // for the decision and for the park mark of a frame that waits
+  logic start_run_on;
+
+  assign start_run_on = (blk_of(seq + 1'b1) == blk_of(seq)) ? run_on
+                      : st_in.front[idx_of(blk_of(seq + 1'b1))];
+
   // An engine move goes on with the next mapped block up to the target
   assign eng_next = next_mapped(mapped_after, rd_blk_r[1], blk_of(target_r));
   assign eng_moving = !at_end && phase_r == PH_MOVE && rd_blk_r[1] != blk_of(target_r);
@@ -515,19 +522,11 @@ module aud_rx_reo_step
             st.start     = seq + 1'b1;
             dir_done_nxt = 1'b1;
             phase_nxt    = PH_RUN;
-            if (blk_of(seq + 1'b1) == blk_of(seq)) begin
-              released_step = 1'b1;
-              if (run_on) begin
-                run_after = 1'b1;
-                read_req  = 1'b1;
-                read_blk  = blk_of(seq) + 1'b1;
-              end else begin
-                done = 1'b1;
-              end
-            end else if (st.front[idx_of(blk_of(seq+1'b1))]) begin
+            released_step = blk_of(seq + 1'b1) == blk_of(seq);
+            if (start_run_on) begin
               run_after = 1'b1;
               read_req  = 1'b1;
-              read_blk  = blk_of(seq + 1'b1);
+              read_blk  = blk_of(seq) + 1'b1;
             end else begin
               done = 1'b1;
             end
@@ -934,13 +933,10 @@ module aud_rx_reo_step
   // not decided, so its mark is taken from the page as read by the one-cycle
   // rules of the decide stage. Marking every waiting frame would issue the
   // copies of a backpressure one at a time.
-  logic run_behind;
   logic one_cycle;
   logic park_alone;
 
-  assign run_behind = (blk_of(seq + 1'b1) == blk_of(seq)) ? run_on
-                    : st_in.front[idx_of(blk_of(seq + 1'b1))];
-  assign one_cycle  = plain || offset[SN_W-1] || (offset == '0 && !run_behind)
+  assign one_cycle  = plain || offset[SN_W-1] || (offset == '0 && !start_run_on)
                     || (offset != '0 && offset < SN_W'(win)) || move_one;
   assign park_alone = !done && !(wait_now && is_frame && one_cycle);
 
